@@ -68,51 +68,35 @@ module ils_lane
   // Operand read stage
   // ===========================================================================
 
-  dist_t dist_r;
+  dist_t      dist_r;
+  dist_t      dist_payload_q;
+  logic       ls_valid_q;
+  logic       lofs_valid_q;
+  logic [1:0] cop_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dist_r.ls.valid     <= 1'b0;
-      dist_r.lofs.valid   <= 1'b0;
-      dist_r.cop[0].valid <= 1'b0;
-      dist_r.cop[1].valid <= 1'b0;
+      ls_valid_q   <= 1'b0;
+      lofs_valid_q <= 1'b0;
+      cop_valid_q  <= '0;
     end else begin
-      dist_r.ls.valid     <= issue_lane_dist_x.ls.valid;
-      dist_r.lofs.valid   <= issue_lane_dist_x.lofs.valid;
-      dist_r.cop[0].valid <= issue_lane_dist_x.cop[0].valid;
-      dist_r.cop[1].valid <= issue_lane_dist_x.cop[1].valid;
+      ls_valid_q   <= issue_lane_dist_x.ls.valid;
+      lofs_valid_q <= issue_lane_dist_x.lofs.valid;
+      cop_valid_q  <= {issue_lane_dist_x.cop[1].valid, issue_lane_dist_x.cop[0].valid};
     end
   end
 
   // Payload fields carry no state of their own, so they load every cycle.
   always_ff @(posedge clk) begin
-    dist_r.ls.func     <= issue_lane_dist_x.ls.func;
-    dist_r.ls.dst      <= issue_lane_dist_x.ls.dst;
-    dist_r.ls.src      <= issue_lane_dist_x.ls.src;
-    dist_r.ls.src_fwd  <= issue_lane_dist_x.ls.src_fwd;
-    dist_r.ls.addr     <= issue_lane_dist_x.ls.addr;
-    dist_r.ls.lofs_en  <= issue_lane_dist_x.ls.lofs_en;
-    dist_r.ls.lofs_fwd <= issue_lane_dist_x.ls.lofs_fwd;
-    dist_r.ls.splat    <= issue_lane_dist_x.ls.splat;
-    dist_r.lofs.value  <= issue_lane_dist_x.lofs.value;
-    for (int slot = 0; slot < 2; slot++) begin
-      dist_r.cop[slot].func    <= issue_lane_dist_x.cop[slot].func;
-      dist_r.cop[slot].fmt     <= issue_lane_dist_x.cop[slot].fmt;
-      dist_r.cop[slot].dst_acc <= issue_lane_dist_x.cop[slot].dst_acc;
-      dist_r.cop[slot].dst     <= issue_lane_dist_x.cop[slot].dst;
-      dist_r.cop[slot].a_acc   <= issue_lane_dist_x.cop[slot].a_acc;
-      dist_r.cop[slot].a       <= issue_lane_dist_x.cop[slot].a;
-      dist_r.cop[slot].a_fwd   <= issue_lane_dist_x.cop[slot].a_fwd;
-      dist_r.cop[slot].c       <= issue_lane_dist_x.cop[slot].c;
-      dist_r.cop[slot].c_fwd   <= issue_lane_dist_x.cop[slot].c_fwd;
-      dist_r.cop[slot].acc_en  <= issue_lane_dist_x.cop[slot].acc_en;
-      dist_r.cop[slot].acc     <= issue_lane_dist_x.cop[slot].acc;
-      dist_r.cop[slot].acc_fwd <= issue_lane_dist_x.cop[slot].acc_fwd;
-      dist_r.cop[slot].conj_a  <= issue_lane_dist_x.cop[slot].conj_a;
-      dist_r.cop[slot].conj_c  <= issue_lane_dist_x.cop[slot].conj_c;
-      dist_r.cop[slot].neg     <= issue_lane_dist_x.cop[slot].neg;
-      dist_r.cop[slot].sel     <= issue_lane_dist_x.cop[slot].sel;
-    end
+    dist_payload_q <= issue_lane_dist_x;
+  end
+
+  always_comb begin
+    dist_r              = dist_payload_q;
+    dist_r.ls.valid     = ls_valid_q;
+    dist_r.lofs.valid   = lofs_valid_q;
+    dist_r.cop[0].valid = cop_valid_q[0];
+    dist_r.cop[1].valid = cop_valid_q[1];
   end
 
   // ===========================================================================

@@ -2,6 +2,8 @@
 // ils_pkg.sv : Ilsan-VDSP shared types, parameters and encodings
 // =============================================================================
 
+// Some constants serve only the testbenches and the register header.
+/* verilator lint_off UNUSEDPARAM */
 package ils_pkg;
 
   // ===========================================================================
@@ -56,7 +58,6 @@ package ils_pkg;
   // file at the end of that cycle.
 
   localparam int unsigned DIST_STAGES   = 2;
-  localparam int unsigned LAT_SCALAR    = 1;
   localparam int unsigned LAT_LS        = 4;
   localparam int unsigned LAT_CMAC      = 8;
   localparam int unsigned LAT_SFU       = 10;
@@ -470,8 +471,6 @@ package ils_pkg;
 
   localparam logic [31:0] F32_QNAN = 32'h7FC0_0000;
   localparam logic [15:0] F16_QNAN = 16'h7E00;
-  localparam logic [31:0] F32_NEG_ZERO = 32'h8000_0000;
-  localparam logic [15:0] F16_NEG_ZERO = 16'h8000;
 
   // ===========================================================================
   // Helpers
@@ -487,3 +486,4 @@ package ils_pkg;
   endfunction
 
 endpackage
+/* verilator lint_on UNUSEDPARAM */

@@ -10,8 +10,12 @@ module ils_rst_sync #(
   output logic rst_sync_n
 );
 
-  // Assertion is asynchronous, release is synchronous to clk
+  // Assertion is asynchronous, release is synchronous to clk. The last stage
+  // drives asynchronous resets by design, which Verilator reports as a net
+  // used both ways.
+  /* verilator lint_off SYNCASYNCNET */
   logic [STAGES-1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

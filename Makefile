@@ -1,0 +1,92 @@
+# =============================================================================
+# Makefile : Ilsan-VDSP lint, elaboration and tests
+# =============================================================================
+
+BUILD     ?= build
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+PYTHON    ?= python3
+FLOW_HOME ?= /opt/orfs/flow
+
+RTL_F     := rtl/ils_vdsp.f
+TOP       := ils_vdsp
+
+# build parameter sets
+PARAM_NAMES  := LANES DMEM_WORDS AXI_DATA_W DMEM_MACRO
+VALUES_large := 16 1024 512 1
+VALUES_small := 4  256  128 0
+VALUES_formal := 2 256  128 0
+
+params = $(foreach i,1 2 3 4,$(word $(i),$(PARAM_NAMES))=$(word $(i),$(VALUES_$(1))))
+
+.PHONY: all ci lint elab test help
+all: ci
+ci: lint elab test
+
+help:
+	@echo "make lint   Verilator -Wall and slang on each build"
+	@echo "make elab   Yosys elaboration checks on each build"
+	@echo "make test   unit and top-level tests"
+
+# =============================================================================
+# Lint
+# =============================================================================
+
+LINT_BUILDS := large small formal
+
+.PHONY: lint $(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
+lint: $(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
+
+$(addprefix lint-verilator-,$(LINT_BUILDS)): lint-verilator-%:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(RTL_F) \
+	  $(addprefix -G,$(call params,$*))
+
+$(addprefix lint-slang-,$(LINT_BUILDS)): lint-slang-%:
+	$(SLANG) --top $(TOP) -f $(RTL_F) -Werror \
+	  $(addprefix -G ,$(call params,$*))
+
+# =============================================================================
+# Elaboration
+# =============================================================================
+
+ELAB_BUILDS := large small formal
+
+.PHONY: elab $(addprefix elab-,$(ELAB_BUILDS))
+elab: $(addprefix elab-,$(ELAB_BUILDS))
+
+MACRO_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_256x32.lib \
+              $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram_256x128.lib
+
+# Latches are refused outright, loops and driver faults through check -assert.
+elab_script = $(foreach lib,$(MACRO_LIBS),read_liberty -lib $(lib);) \
+  read_slang -D SYNTHESIS -f $(RTL_F) --top $(TOP) $(addprefix -G ,$(call params,$(1))); \
+  hierarchy -check -top $(TOP); proc; \
+  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
+  check -assert
+
+$(addprefix elab-,$(ELAB_BUILDS)): elab-%:
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log -p '$(strip $(call elab_script,$*))'
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+include $(wildcard dv/unit/*/unit.mk)
+include $(wildcard dv/model/unit.mk)
+include $(wildcard dv/tb/tb.mk)
+
+TESTS := test-model test-cmac test-sfu test-permute test-axi test-fetch test-issue \
+         test-top-small test-top-large
+
+# Every target runs even after a failure, so the summary names all of them.
+.PHONY: test
+test:
+	@pass=0; fail=0; \
+	for target in $(TESTS); do \
+	  if $(MAKE) --no-print-directory $$target; then pass=$$((pass + 1)); \
+	  else fail=$$((fail + 1)); echo "FAILED target $$target"; fi; \
+	done; \
+	echo "targets: $$pass passed, $$fail failed"; \
+	test $$fail -eq 0

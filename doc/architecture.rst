@@ -1,0 +1,99 @@
+==============================
+Ilsan-VDSP Architecture
+==============================
+
+1 Block diagram
+===============
+
+The core is a single clock domain. Fetch, decode and issue, the permute unit
+and the host interface are shared by all lanes, and each lane holds its own
+registers, arithmetic units and data memory, as drawn below.
+
+.. code-block:: text
+
+   AXI4-Lite --> ils_csr <--> ils_debug
+                    |             |
+                    v             v
+   AXI4 --> ils_axi_slave --> ils_pmem --> ils_fetch --> ils_issue ---------+
+                |                          (loops)     (decode, scoreboard, |
+                v                                       AGU, scalar unit)   |
+           ils_bank_arb                                                     | distribution
+                |                                                           v
+                |      +------------------------ ils_lane x LANES ---------------------+
+                +----> | ils_dmem  ils_lsu  ils_vrf  ils_acc x2  ils_cmac x2  ils_sfu   |
+                       +-------------------------------------------------------------+
+                                  ^                  |
+                                  +-- ils_permute <--+
+
+2 Units
+=======
+
+The units and their modules are listed below.
+
+.. table:: Units
+
+   ================= ============================================= ==========================================================
+   Unit              Modules                                       Contents
+   ================= ============================================= ==========================================================
+   Fetch             ``ils_fetch``, ``ils_pmem``, ``ils_loop_seq`` Program counter, program memory banks, fetch queue, loops
+   Decode and issue  ``ils_issue``, ``ils_decode``,                Legality check, scoreboard, write-port reservation,
+                     ``ils_scoreboard``, ``ils_agu``,              forwarding selects, address and scalar registers,
+                     ``ils_scalar``                                distribution register
+   Register files    ``ils_vrf``, ``ils_acc``                      32 x 64-bit registers with five read and three write
+                                                                   ports, four accumulators per compute slot
+   Complex MAC       ``ils_cmac``, ``ils_fma``                     Two chained fused multiply-adds per component
+   Special function  ``ils_sfu``                                   Reciprocal, reciprocal square root, Q15 conversions
+   Load-store        ``ils_lsu``, ``ils_dmem``, ``ils_bank_arb``   Lane offset, four sub-banks per lane, host arbitration
+   Permute           ``ils_permute``                               Broadcast, butterfly, reduction tree
+   Host interface    ``ils_axi_slave``, ``ils_csr``, ``ils_debug`` AXI4 slave, registers, run control, counters, semaphores
+   ================= ============================================= ==========================================================
+
+``ils_lane`` is a hierarchy boundary that synthesis keeps, so it is
+synthesized once and instantiated per lane.
+
+3 Pipeline
+==========
+
+Fetch takes two stages (program memory address, then data into the fetch
+queue), and decode and issue take one stage each. A bundle issued in cycle t
+drives the distribution register in t+1, and every lane registers it again
+and reads its operands in t+2. A result of latency L is then held in its
+path's result register during t+L+2 and written to the register file at the
+end of that cycle. The three result paths are the load-store path and the two
+compute slots. Compute slot 1 also carries the special-function and permute
+results, so the issue stage reserves its write cycles.
+
+.. table:: Stage timing relative to the issue cycle t
+
+   ====== ==================================================================
+   Cycle  Work
+   ====== ==================================================================
+   t      Scoreboard check, address generation, scalar ALU, issue
+   t+1    Distribution register drives all lanes and the permute unit
+   t+2    Operand read with forwarding, lane address, unit inputs
+   t+3    Load-store address stage reports its sub-bank to the arbiter
+   t+4    Sub-bank access (stores land here)
+   t+6    Load-store results (latency 4)
+   t+10   Complex MAC results (latency 8)
+   t+12   Special-function results (latency 10)
+   t+16   Reduction results (latency 14)
+   ====== ==================================================================
+
+Each fused multiply-add takes four stages (two multiply stages, an add with
+leading-zero anticipation, and normalize with rounding). The outer
+multiply-add of a complex component forms its product in parallel with the
+inner one, so the complex MAC fits in the eight cycles from operand read to
+result register.
+
+4 Physical plan
+===============
+
+The clock period is 2.5 ns at the slow ASAP7 corner. Each data-memory half
+sub-bank of the large build is one 256 x 32 macro (128 macros in all), and
+program memory is eight 256 x 128 macros. The small build builds its data
+memory from flops. Layout runs unit by unit from one configuration and SDC
+because even a two-lane build is far above the size that routes in a
+session. The units placed and routed are the complex MAC slot, the
+special-function unit, the register files, fetch with decode and issue, the
+bank arbiter, the AXI4 slave with the register block, the permute unit at
+four lanes, and one lane's load-store datapath with its sub-bank macros.
