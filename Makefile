@@ -76,8 +76,9 @@ $(addprefix elab-,$(ELAB_BUILDS)): elab-%:
 include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/model/unit.mk)
 include $(wildcard dv/tb/tb.mk)
+include $(wildcard dv/tb/kernel.mk)
 
-TESTS := test-model test-cmac test-sfu test-permute test-axi test-fetch test-issue \
+TESTS := test-model test-kernel-model test-cmac test-sfu test-permute test-axi test-fetch test-issue \
          test-top-small test-top-large
 
 # Every target runs even after a failure, so the summary names all of them.
