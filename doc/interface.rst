@@ -132,7 +132,10 @@ zero is a no-operation.
 
 Every slot has its opcode in bits [31:27]. All slots of a bundle read their
 sources before any slot of the bundle writes, so a bundle never sees its own
-results. Bits that an operation does not use must be zero.
+results. Bits that an operation does not use must be zero, and a set bit in
+such a field makes the bundle illegal. This includes ``rs`` when ``sreg`` is
+0, ``ar`` when ``aren`` is 0, ``acc`` when ``acc_en`` is 0 and every bit of
+a slot whose opcode is ``NOP``.
 
 4 Scalar and control slot
 =========================
@@ -281,7 +284,9 @@ modulo 2^16.
 The pointer increments of one bundle for one address register are its
 post-increment and the step S of every loop-end advance of that register that
 applies to the bundle. They are summed and the new pointer is ring(P + sum),
-so a ring wraps once by one length. Programs keep the summed step within one
+so a ring wraps once by one length. The ring function is applied whenever
+any increment applies, even when the increments sum to zero, and a pointer
+with no increment is left unchanged. Programs keep the summed step within one
 ring length. With ``lofs`` set, each lane adds its lane offset to the address
 modulo 2^16.
 
@@ -324,6 +329,8 @@ bits [95:64] and compute slot 1 in [127:96].
    ========= ========= ===================================================
 
 With ``dacc`` or ``aacc`` set, bits [4:2] of the register field must be zero.
+Both are legal for every compute operation. A permute operation with
+``aacc`` reads the slot 1 accumulator of each source lane.
 The operations are listed below. Operations from 0x08 on are legal only in
 compute slot 1, which sends them to the special-function and permute units
 through its own result path.
@@ -423,7 +430,7 @@ therefore arrive out of bundle order.
 
 ``RCP`` and ``RSQ`` compute the reciprocal and reciprocal square root of the
 real part of a, with an imaginary result of +0. In binary16 mode both
-elements are computed. The algorithm is defined to the bit in section 7.5.
+elements are computed and both imaginary halves are +0. The algorithm is defined to the bit in section 7.5.
 Special inputs give the IEEE results and flags.
 
 .. table:: Special inputs
@@ -457,8 +464,10 @@ element converts in place.
 7.5 Reciprocal and reciprocal square root algorithm
 ---------------------------------------------------
 
-The bit-exact algorithm of the special-function unit is given in the
-special-function algorithm section of this specification.
+The bit-exact algorithm of the special-function unit is given in section 14.
+Every intermediate value is defined there as an integer, so a model that
+follows it reproduces every result bit and flag. The results are within
+1 ulp of the exact value and exact where the exact value is representable.
 
 7.6 Permute and reduction
 -------------------------
@@ -531,12 +540,15 @@ an address register whose step is added at each pass through the loop end
 - A count of zero skips the body. Every enclosing loop whose end is the same
   bundle is then evaluated as if the skipped loop had fallen through,
   innermost first, and their pointer advances apply to the ``LOOP`` bundle.
-  An immediate zero count costs at most 2 cycles.
+  The skipped loop's own advance does not apply. An immediate zero count
+  costs at most 2 cycles.
 - A register count stalls the bundle after the setup for at most 4 cycles.
 - Three loops can be active. A setup while three are active faults with
   cause loop depth. A setup whose end is not after its own bundle, or lies
-  beyond the end of the enclosing loop, faults with cause loop nesting. The
-  checks apply to every setup, including one with a count of zero.
+  beyond the end of the innermost active loop, faults with cause loop
+  nesting. The checks apply to every setup, including one with a count of
+  zero. An illegal encoding takes priority over loop depth, and loop depth
+  over loop nesting.
 - At a bundle that ends several loops, the innermost is evaluated first, and
   an outer loop's end is evaluated only when the inner loop falls through.
   Every evaluated loop with ``aren`` advances its pointer by the step, on
@@ -550,7 +562,8 @@ an address register whose step is added at each pass through the loop end
 A fault is tied to the bundle that causes it. It is taken only when that
 bundle would otherwise issue, after every older bundle has issued, and it is
 dropped when an older ``END`` stops the program first. The faulting bundle
-does not issue. The core then waits for the operations in flight, enters
+does not issue, and an illegal bundle faults without waiting on a semaphore
+it names. The core then waits for the operations in flight, enters
 FAULTED and records the cause and program counter below.
 
 .. table:: Fault causes
@@ -699,7 +712,8 @@ value and all counters together are consistent.
 
 A host ``SEM_ADD`` or ``SEM_SUB`` and core updates in the same cycle all
 take effect. The exact sum is saturated to 0 to 0xFFFF, and saturation sets
-the semaphore error bit.
+the semaphore error bit, so a host subtract below zero leaves zero. START
+keeps the semaphores, the semaphore error bit and the sticky flags.
 
 13 Requests that meet
 =====================
@@ -730,3 +744,349 @@ is given below.
    ``LOFS`` and ``LOFSV`` in one bundle                       Illegal bundle
    Loop-end advance and post-increment on one register        Steps summed, one ring wrap
    ========================================================== ==========================================================
+
+14 Special-function algorithm
+============================
+
+14.1 Operand Decomposition
+--------------------------
+
+A finite nonzero input x of either format is written as
+
+   x = (−1)^s · M · 2^(E−23),   2^23 ≤ M < 2^24,
+
+with integers M and E. For a binary16 input the significand is placed at the
+top of M, so the low 13 bits of M are zero. The decomposition of each kind of
+input is given in the following table, where f is the fraction field, e the
+biased exponent field and n the number of leading zeros of f within the field
+(n = 0 when the top fraction bit is set).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Input
+     - M
+     - E
+   * - binary32 normal
+     - 2^23 + f
+     - e − 127
+   * - binary32 subnormal
+     - f · 2^(n+1)
+     - −127 − n
+   * - binary16 normal
+     - (2^10 + f) · 2^13
+     - e − 15
+   * - binary16 subnormal
+     - f · 2^(n+14)
+     - −15 − n
+
+M is split into the table index j = ⌊M / 2^16⌋ mod 128 (bits 22:16) and the
+interpolation offset D = M mod 2^16 (bits 15:0).
+
+14.2 Seed Table
+---------------
+
+14.2.1 Tables
+~~~~~~~~~~~~~
+
+The seed comes from one of three tables of 128 entries each. The table is
+chosen by the function and, for the reciprocal square root, by the parity of
+E. The argument u of the approximated function g lies in [1, 2) or [2, 4) and
+is u = a + h · D / 2^16, where a and h are the start and width of segment j as
+given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 22 16 12 12
+
+   * - Table
+     - Used for
+     - u
+     - a
+     - h
+     - g(u)
+   * - T0
+     - SFU_RCP
+     - M / 2^23
+     - 1 + j/128
+     - 1/128
+     - 1/u
+   * - T1
+     - SFU_RSQ, E even
+     - M / 2^23
+     - 1 + j/128
+     - 1/128
+     - 1/√u
+   * - T2
+     - SFU_RSQ, E odd
+     - M / 2^22
+     - 2 + j/64
+     - 1/64
+     - 1/√u
+
+14.2.2 Entries
+~~~~~~~~~~~~~~
+
+Each entry holds the minimax straight line over its segment, in terms of
+d = D / 2^16. With b = a + h, the slope c1 and the base c0 are
+
+   c1 = g(a) − g(b)
+
+   t = √(a·b) for T0,   t = (2·c1/h)^(−2/3) for T1 and T2
+
+   δ = g(a) − c1 · (t − a)/h − g(t)
+
+   c0 = g(a) − δ/2
+
+where t is the point at which the slope of g equals the slope of the chord and
+δ is the largest distance between the chord and g. The stored integers are
+
+   C0 = ⌊c0 · 2^20 + 1/2⌋,   C1 = ⌊c1 · 2^22 + 1/2⌋.
+
+C0 is a 20-bit and C1 a 15-bit unsigned integer. The values are evaluated in
+binary64. No product c0 · 2^20 or c1 · 2^22 lies within 10^−4 of a rounding
+boundary, so every correct binary64 evaluation of these formulas gives the
+same table.
+
+The following table gives the first and last entry of each table as a check.
+Over all 384 entries, C0 sums to 283,369,683 and C1 to 4,194,303.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Table
+     - C0 at j = 0
+     - C1 at j = 0
+     - C0 at j = 127
+     - C1 at j = 127
+   * - T0
+     - 1,048,568
+     - 32,514
+     - 526,343
+     - 8,224
+   * - T1
+     - 1,048,573
+     - 16,289
+     - 742,907
+     - 5,810
+   * - T2
+     - 741,453
+     - 11,518
+     - 525,315
+     - 4,108
+
+14.3 Newton-Raphson Step
+------------------------
+
+The seed and one Newton-Raphson step are computed with the integers of the
+following table, in the order given. ⌊ ⌋ rounds toward minus infinity, also
+for negative values. Each quantity represents the value in the last column.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 50 14 28
+
+   * - Name
+     - Definition
+     - Range
+     - Represents
+   * - Y0
+     - ⌊(C0 · 2^18 − C1 · D) / 2^20⌋
+     - [2^16, 2^18)
+     - seed y0 = Y0 / 2^18
+   * - S
+     - Y0 · 2^18 for T0, Y0² for T1 and T2
+     - [0, 2^36)
+     - y0 or y0²
+   * - T
+     - M · S for T0 and T1, 2 · M · S for T2
+     - [0, 2^61)
+     - u · S, as T / 2^59
+   * - H
+     - ⌊(2^59 − 1 − T) / 2^24⌋
+     - [−2^20, 2^20)
+     - residual 1 − u·S, as H / 2^35
+   * - P
+     - Y0 · H
+     - [−2^38, 2^38)
+     - y0 times the residual, as P / 2^53
+   * - Y1
+     - Y0 · 2^14 + ⌊P / 2^21⌋ for T0, Y0 · 2^14 + ⌊P / 2^22⌋ for T1 and T2
+     - [2^31, 2^32)
+     - approximation y1 = Y1 / 2^32 of g(u)
+
+H is a 21-bit two's complement number and equals the bitwise complement of
+bits 44:24 of T. The ranges in the table hold for every M, which has been
+checked over all 2^23 values of M for each table. The approximation satisfies
+g(u) − 1.6 · 2^−32 < y1 < g(u), so y1 always lies below g(u).
+
+14.4 Result Exponent and Rounding
+---------------------------------
+
+14.4.1 Rounding
+~~~~~~~~~~~~~~~
+
+The approximation of the result magnitude is (Y1 / 2^31) · 2^R, where the
+exponent R is
+
+   R = −E − 1 for the reciprocal,   R = −⌊E/2⌋ − 1 for the reciprocal square
+   root.
+
+The result is rounded to the format of the input, whose parameters are given in
+the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Format
+     - p
+     - emin
+     - emax
+   * - binary32
+     - 24
+     - −126
+     - 127
+   * - binary16
+     - 11
+     - −14
+     - 15
+
+The number of discarded bits of Y1 is k = 32 − p + max(0, emin − R). With
+N = ⌊Y1 / 2^k⌋ and the remainder r = Y1 − N · 2^k, the value is rounded up
+(N' = N + 1) when r > 2^(k−1), or when r = 2^(k−1) and N is odd. Otherwise
+N' = N. The result magnitude is N' · 2^(R + k − 31), encoded in the input
+format with the sign given in section 14.5. emin − R never exceeds 2, so only the
+reciprocal of the largest inputs of each format gives subnormal results, and
+the reciprocal square root never does.
+
+14.4.2 Overflow, underflow and inexact
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A reciprocal whose rounded magnitude is 2^(emax+1) or more returns infinity of
+the input sign and raises overflow and inexact. The reciprocal square root
+never overflows.
+
+The result is tiny when R < emin − 1, or when R = emin − 1 and the rounding of
+section 14.4.1 with k = 32 − p (an unbounded exponent range) gives N' < 2^p.
+Underflow is raised when the result is tiny and inexact.
+
+The inexact flag is set by the input alone. It is clear in the following
+cases and set for every other finite nonzero input.
+
+- SFU_RCP with M = 2^23 (x is a power of two) and no overflow.
+- SFU_RSQ with M = 2^23 and E even (x is an even power of two).
+
+In these cases Y1 = 2^32 − 1, and the rounding of section 14.4.1 returns the
+exact power of two. Every other finite nonzero input has a
+reciprocal or reciprocal square root that is not representable, so the flag
+agrees with the IEEE 754 definition.
+
+14.5 Special Inputs
+-------------------
+
+The results and flags of each kind of input are given in the following table.
+The canonical quiet NaN is 0x7FC00000 in binary32 and 0x7E00 in binary16. A
+signaling NaN has the top fraction bit clear.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 12 24 12
+
+   * - Input x
+     - SFU_RCP
+     - Flags
+     - SFU_RSQ
+     - Flags
+   * - finite, x > 0
+     - section 14.4, positive
+     - of, uf, nx
+     - section 14.4, positive
+     - nx
+   * - finite, x < 0
+     - section 14.4, negative
+     - of, uf, nx
+     - quiet NaN
+     - nv
+   * - +0
+     - +∞
+     - dz
+     - +∞
+     - dz
+   * - −0
+     - −∞
+     - dz
+     - −∞
+     - dz
+   * - +∞
+     - +0
+     - none
+     - +0
+     - none
+   * - −∞
+     - −0
+     - none
+     - quiet NaN
+     - nv
+   * - quiet NaN
+     - quiet NaN
+     - none
+     - quiet NaN
+     - none
+   * - signaling NaN
+     - quiet NaN
+     - nv
+     - quiet NaN
+     - nv
+
+Subnormal inputs are decomposed as in section 14.1 and never flushed.
+
+14.6 Q15 Conversions
+--------------------
+
+A Q15 component q is a 16-bit two's complement integer with the value q/2^15.
+
+SFU_Q2F32 converts each component of the selected element to binary32. Every
+Q15 value is representable, so the conversion is exact and raises no flags.
+Zero gives +0.
+
+SFU_Q2F16 converts each of the four components to binary16, rounded to nearest
+even. The inexact flag is raised when a component is not representable, which
+can only happen when the magnitude of q has more than 11 significant bits. The
+conversion never overflows. The smallest values (q = ±1, that is ±2^−15) are
+exact subnormals, so it never underflows. Zero gives +0.
+
+SFU_F2Q converts each component x to n = round(x · 2^15), rounded to nearest
+even, and saturates it as given in the following table. A result of zero is
+always 0x0000, also for −0 and for negative values that round to zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Component x
+     - Result
+     - Flags
+   * - NaN
+     - 0x0000
+     - nv
+   * - n > 32767, including +∞
+     - 0x7FFF
+     - nv
+   * - n < −32768, including −∞
+     - 0x8000
+     - nv
+   * - −32768 ≤ n ≤ 32767
+     - n
+     - nx when n ≠ x · 2^15
+
+14.7 Accuracy
+-------------
+
+For normal results the rounded result differs from the exact value by less
+than 0.51 ulp, because y1 is within 0.0063 ulp of g(u) before rounding. A
+subnormal reciprocal is rounded at a coarser position and has the same bound.
+The results are correctly rounded except when the exact value lies less than
+0.0063 ulp above a rounding midpoint.

@@ -4,8 +4,8 @@
 # =============================================================================
 """Bit-exact model of the special-function unit arithmetic.
 
-The model follows the Special-Function Unit Arithmetic section of the
-interface specification. Commands write the testbench vectors, run the
+The model follows the special-function algorithm, section 14 of the
+Ilsan-VDSP Interface Specification. Commands write the testbench vectors, run the
 accuracy checks against float64, and combine the logs into one verdict.
 """
 
@@ -46,7 +46,7 @@ def _decode(bits, half):
 
 
 # =============================================================================
-# Seed table (section 3)
+# Seed table (section 14.2)
 # =============================================================================
 
 SEGMENTS = 128
@@ -89,7 +89,7 @@ def seed_table():
 BASE, SLOPE = seed_table()
 
 # =============================================================================
-# Operand decomposition (section 2)
+# Operand decomposition (section 14.1)
 # =============================================================================
 
 
@@ -130,7 +130,7 @@ def decompose(bits, half):
 
 
 # =============================================================================
-# Newton-Raphson step (section 4)
+# Newton-Raphson step (section 14.3)
 # =============================================================================
 
 
@@ -153,7 +153,7 @@ def newton(sig, exp, rsqrt):
 
 
 # =============================================================================
-# Rounding (section 5)
+# Rounding (section 14.4)
 # =============================================================================
 
 
@@ -229,7 +229,7 @@ def rcp_rsq(bits, half, rsqrt):
 
 
 # =============================================================================
-# Q15 conversions (section 7)
+# Q15 conversions (section 14.6)
 # =============================================================================
 
 
@@ -560,7 +560,7 @@ def accuracy_case(name, bits, half, rsqrt, target):
 
 
 def range_checks():
-    """Check the ranges of section 4 over all M for each table."""
+    """Check the ranges of section 14.3 over all M for each table."""
     lines = []
     sig = np.arange(1 << 23, 1 << 24, dtype=I64)
     limits = dict(y0=(1 << 16, 1 << 18), term=(0, 1 << 61), resid=(-(1 << 20), 1 << 20),
@@ -650,7 +650,7 @@ def special_checks():
 
 
 def cmd_table(args):
-    """Compare the seed table in the RTL with the formula of section 3."""
+    """Compare the seed table in the RTL with the formula of section 14.2."""
     pattern = re.compile(r"7'h([0-9a-f]{2}):\s*(base|slope)_(rcp|rsq_even|rsq_odd)_s1\s*=\s*"
                          r"(\d+)'h([0-9a-f]+);")
     tables = {"rcp": 0, "rsq_even": 1, "rsq_odd": 2}
