@@ -126,6 +126,7 @@ package ils_pkg;
     sop_e              op;
     logic [SREG_W-1:0] rd;
     logic [SREG_W-1:0] rs1;
+    logic [3:0]        zero;       // [18:15]
     logic [14:0]       imm;        // signed
   } s_addi_t;
 
