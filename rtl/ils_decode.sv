@@ -66,7 +66,7 @@ module ils_decode
         sc_illegal         = (|sc_alu.zero) || (sc_alu.func > ALU_MAX);
       end
 
-      // s_addi_t lacks the unused bits [18:15], so the slot word is sliced
+      // unused bits [18:15]
       S_ADDI: begin
         sc_dec.alu.sreg_we = 1'b1;
         sc_dec.alu.func = SC_ADDI;

@@ -189,7 +189,7 @@ def round_result(y1, res_exp, half, sign, exact):
 
 
 # =============================================================================
-# Reciprocal and reciprocal square root (sections 5 and 6)
+# Reciprocal and reciprocal square root (sections 14.4 and 14.5)
 # =============================================================================
 
 
