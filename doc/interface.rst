@@ -134,8 +134,9 @@ Every slot has its opcode in bits [31:27]. All slots of a bundle read their
 sources before any slot of the bundle writes, so a bundle never sees its own
 results. Bits that an operation does not use must be zero, and a set bit in
 such a field makes the bundle illegal. This includes ``rs`` when ``sreg`` is
-0, ``ar`` when ``aren`` is 0, ``acc`` when ``acc_en`` is 0 and every bit of
-a slot whose opcode is ``NOP``.
+0, ``ar`` when ``aren`` is 0, ``acc`` when ``acc_en`` is 0, ``acc_en`` on any
+operation but ``MAC``, ``vd`` of ``LOFSV``, bits [18:15] of ``ADDI`` and every
+bit of a slot whose opcode is ``NOP``.
 
 4 Scalar and control slot
 =========================
@@ -284,7 +285,9 @@ modulo 2^16.
 The pointer increments of one bundle for one address register are its
 post-increment and the step S of every loop-end advance of that register that
 applies to the bundle. They are summed and the new pointer is ring(P + sum),
-so a ring wraps once by one length. The ring function is applied whenever
+so a ring wraps once by one length. In offset mode the ring function is
+applied to P + imm even when P lies outside the ring (pointer 13 with ring
+[0, 8) gives address 5). The ring function is applied to the pointer whenever
 any increment applies, even when the increments sum to zero, and a pointer
 with no increment is left unchanged. Programs keep the summed step within one
 ring length. With ``lofs`` set, each lane adds its lane offset to the address
@@ -547,8 +550,8 @@ an address register whose step is added at each pass through the loop end
   cause loop depth. A setup whose end is not after its own bundle, or lies
   beyond the end of the innermost active loop, faults with cause loop
   nesting. The checks apply to every setup, including one with a count of
-  zero. An illegal encoding takes priority over loop depth, and loop depth
-  over loop nesting.
+  zero. A fetch-end fault takes priority over an illegal encoding, an illegal
+  encoding over loop depth, and loop depth over loop nesting.
 - At a bundle that ends several loops, the innermost is evaluated first, and
   an outer loop's end is evaluated only when the inner loop falls through.
   Every evaluated loop with ``aren`` advances its pointer by the step, on
