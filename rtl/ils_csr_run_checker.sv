@@ -1,0 +1,105 @@
+// =============================================================================
+// ils_csr_run_checker.sv : Run control and debug assertions
+// =============================================================================
+
+module ils_csr_run_checker
+  import ils_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input run_state_e            debug_csr_state,
+    input logic                  debug_host_pmem_en,
+    input logic                  debug_fetch_start,
+    input logic                  debug_fetch_flush,
+    input logic                  debug_issue_enable,
+    input logic                  debug_issue_flush,
+    input logic                  debug_issue_start,
+    input logic                  debug_csr_clear,
+    input logic                  csr_debug_break_en,
+    input logic       [PC_W-1:0] csr_debug_break_pc,
+    input logic                  issue_debug_head_valid,
+    input logic       [PC_W-1:0] issue_debug_head_pc,
+    input logic                  issue_debug_issued,
+    input logic                  issue_debug_end,
+    input logic                  issue_debug_fault,
+    input logic                  step,
+    input logic                  skip_break
+);
+
+  // ===========================================================================
+  // Issue enable
+  // ===========================================================================
+
+  a_enable_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    debug_issue_enable |-> debug_csr_state == RUN_RUNNING)
+  else $error("ils_debug: issue enabled outside RUNNING");
+
+  a_issue_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_debug_issued || issue_debug_fault |-> debug_issue_enable)
+  else $error("ils_debug: bundle issued or fault taken while issue was disabled");
+
+  a_breakpoint :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    debug_issue_enable && csr_debug_break_en && issue_debug_head_valid
+    && issue_debug_head_pc == csr_debug_break_pc |-> skip_break)
+  else $error("ils_debug: issue enabled on the breakpoint bundle %0h", issue_debug_head_pc);
+
+  a_step_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    step && issue_debug_issued |=> !debug_issue_enable)
+  else $error("ils_debug: a step enabled a second bundle");
+
+  // ===========================================================================
+  // Program end and faults
+  // ===========================================================================
+
+  a_end_stops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_debug_end || issue_debug_fault
+    |=> !debug_issue_enable && debug_fetch_flush && debug_issue_flush)
+  else $error("ils_debug: issue not stopped and flushed after program end or fault");
+
+  // ===========================================================================
+  // Start and host access
+  // ===========================================================================
+
+  a_start_together :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    debug_fetch_start == debug_issue_start && debug_fetch_start == debug_csr_clear)
+  else $error("ils_debug: start pulses out of step");
+
+  a_start_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    debug_fetch_start |-> debug_csr_state == RUN_RUNNING && !debug_host_pmem_en)
+  else $error("ils_debug: fetch started outside RUNNING or with host access on");
+
+  a_host_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    debug_host_pmem_en |-> debug_csr_state inside {RUN_IDLE, RUN_DONE, RUN_FAULTED})
+  else $error("ils_debug: host program memory access while RUNNING or HALTED");
+
+endmodule
+
+bind ils_debug ils_csr_run_checker u_run_checker (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .debug_csr_state       (debug_csr_state),
+    .debug_host_pmem_en    (debug_host_pmem_en),
+    .debug_fetch_start     (debug_fetch_start),
+    .debug_fetch_flush     (debug_fetch_flush),
+    .debug_issue_enable    (debug_issue_enable),
+    .debug_issue_flush     (debug_issue_flush),
+    .debug_issue_start     (debug_issue_start),
+    .debug_csr_clear       (debug_csr_clear),
+    .csr_debug_break_en    (csr_debug_break_en),
+    .csr_debug_break_pc    (csr_debug_break_pc),
+    .issue_debug_head_valid(issue_debug_head_valid),
+    .issue_debug_head_pc   (issue_debug_head_pc),
+    .issue_debug_issued    (issue_debug_issued),
+    .issue_debug_end       (issue_debug_end),
+    .issue_debug_fault     (issue_debug_fault),
+    .step                  (step_q),
+    .skip_break            (skip_break_q)
+);
