@@ -78,16 +78,27 @@ include $(wildcard dv/model/unit.mk)
 include $(wildcard dv/tb/tb.mk)
 include $(wildcard dv/tb/kernel.mk)
 
-TESTS := test-model test-kernel-model test-cmac test-sfu test-permute test-axi test-fetch test-issue \
-         test-top-small test-top-large
+TESTS := test-model test-kernel-model test-cmac test-sfu test-permute test-axi test-fetch \
+         test-issue test-top-small test-top-large
+TEST_JOBS ?= 3
 
-# Every target runs even after a failure, so the summary names all of them.
-.PHONY: test
+# Each target runs to the end and leaves its verdict, so the summary names
+# every target even when several run at once.
+.PHONY: test $(addprefix verdict-,$(TESTS))
+$(addprefix verdict-,$(TESTS)): verdict-%:
+	@mkdir -p $(BUILD)/verdicts
+	@if $(MAKE) --no-print-directory $* > $(BUILD)/verdicts/$*.log 2>&1; \
+	then echo pass > $(BUILD)/verdicts/$*; else echo fail > $(BUILD)/verdicts/$*; fi; \
+	tail -1 $(BUILD)/verdicts/$*.log | sed 's/^/$*: /'
+
 test:
+	@rm -rf $(BUILD)/verdicts
+	@$(MAKE) --no-print-directory -j$(TEST_JOBS) $(addprefix verdict-,$(TESTS))
 	@pass=0; fail=0; \
 	for target in $(TESTS); do \
-	  if $(MAKE) --no-print-directory $$target; then pass=$$((pass + 1)); \
-	  else fail=$$((fail + 1)); echo "FAILED target $$target"; fi; \
+	  if [ "$$(cat $(BUILD)/verdicts/$$target 2>/dev/null)" = pass ]; then pass=$$((pass + 1)); \
+	  else fail=$$((fail + 1)); echo "FAILED $$target, log $(BUILD)/verdicts/$$target.log"; \
+	  tail -20 $(BUILD)/verdicts/$$target.log; fi; \
 	done; \
 	echo "targets: $$pass passed, $$fail failed"; \
 	test $$fail -eq 0

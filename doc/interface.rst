@@ -550,8 +550,11 @@ an address register whose step is added at each pass through the loop end
   cause loop depth. A setup whose end is not after its own bundle, or lies
   beyond the end of the innermost active loop, faults with cause loop
   nesting. The checks apply to every setup, including one with a count of
-  zero. A fetch-end fault takes priority over an illegal encoding, an illegal
-  encoding over loop depth, and loop depth over loop nesting.
+  zero. The checks use the loops active before the setup bundle's own
+  loop-end evaluation, so a setup on the last bundle of the innermost loop
+  faults with cause loop nesting. A fetch-end fault takes priority over an
+  illegal encoding, an illegal encoding over loop depth, and loop depth over
+  loop nesting.
 - At a bundle that ends several loops, the innermost is evaluated first, and
   an outer loop's end is evaluated only when the inner loop falls through.
   Every evaluated loop with ``aren`` advances its pointer by the step, on
@@ -633,7 +636,8 @@ one row.
 
 Bundle i of program memory is at 0x20000 + 16 x i, with slot 0 in the lowest
 bytes. Program memory can be accessed only while the core is IDLE, DONE or
-FAULTED. Otherwise the access answers SLVERR, writes nothing and returns
+FAULTED. Host access ends in the cycle in which RUNNING starts and returns
+one cycle after the core enters IDLE, DONE or FAULTED. Otherwise the access answers SLVERR, writes nothing and returns
 zero data. DECERR reads return zero data.
 
 11.2 Transfers
@@ -667,8 +671,10 @@ memory, so a waiting beat is granted within 16 cycles.
 ===============
 
 The AXI4-Lite registers are 32 bits wide at the offsets below. Writes use
-the whole register and ignore ``wstrb``. An access to an offset not listed
-answers SLVERR, and such a read returns zero.
+the whole register and ignore ``wstrb``, and address bits [1:0] are ignored.
+A write to a read-only register answers OKAY and changes nothing, and a
+write-only register reads as zero. An access to an offset not listed answers
+SLVERR, and such a read returns zero. Unused bits read as zero.
 
 .. table:: AXI4-Lite registers
 
@@ -705,7 +711,8 @@ output is high while any bit of IRQ_STATUS is set together with its enable
 bit. IRQ_STATUS.done is set on entry to DONE and IRQ_STATUS.fault on entry
 to FAULTED.
 
-Counters clear at START and count while the state is RUNNING. CYCLES counts
+Counters clear at START and count while the state is RUNNING, including the
+cycles in which the core drains after an ``END``. FAULT clears at START. CYCLES counts
 cycles, BUNDLES bundles issued and COMPUTE_OPS the compute-slot operations
 issued (zero, one or two per bundle). In a cycle in which no bundle issues
 before the program has ended, exactly one stall counter counts, the first

@@ -448,6 +448,7 @@ module ils_decode
   logic      [    AREG_N-1:0][STEPS_W-1:0] reg_steps;
   logic      [    AREG_N-1:0]              reg_imm;
   ring_dec_t [RING_UNITS-1:0]              ring_dec;
+  ring_dec_t [RING_UNITS-1:0]              ring_counted_dec;
 
   always_comb begin
     for (int unsigned areg = 0; areg < AREG_N; areg++) begin
@@ -469,6 +470,14 @@ module ils_decode
     ring_dec[0].steps   = ls_dec.offset ? '0 : reg_steps[ls_dec.ar];
     ring_dec[0].imm_add = ls_dec.offset || reg_imm[ls_dec.ar];
     ring_dec[0].write   = ls_post ? AREG_N'(1) << ls_dec.ar : '0;
+    // A register-count setup carries the advances of a zero count, which
+    // apply only when the count read at issue turns out to be zero.
+    ring_counted_dec           = '0;
+    ring_counted_dec[0].ar     = ls_dec.ar;
+    ring_counted_dec[0].steps  = (ls_post && ls_mem.mode == AMODE_POSTSTEP) ? STEPS_W'(1) : '0;
+    ring_counted_dec[0].imm_add = ls_dec.offset || (ls_post && ls_mem.mode == AMODE_POSTIMM);
+    ring_counted_dec[0].write  = ring_dec[0].write;
+
     for (int unsigned level = 0; level < LOOP_LEVELS; level++) begin
       ring_dec[level+1].ar = issue_decode_entry_d.advance[level].ar;
       ring_dec[level+1].steps = reg_steps[issue_decode_entry_d.advance[level].ar];
@@ -570,6 +579,7 @@ module ils_decode
     decode_issue_bundle_d.ls              = ls_dec;
     decode_issue_bundle_d.cop             = cop_dec;
     decode_issue_bundle_d.ring            = ring_dec;
+    decode_issue_bundle_d.ring_counted    = ring_counted_dec;
     decode_issue_bundle_d.hazard          = hazard;
     decode_issue_bundle_d.mem             = ls_dec.mem;
     decode_issue_bundle_d.cops            = 2'(cop_dec[0].ctrl.valid) + 2'(cop_dec[1].ctrl.valid);

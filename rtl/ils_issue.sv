@@ -156,12 +156,19 @@ module ils_issue
 
   assign seta_value_i = bundle_i.sc.from_sreg ? scalar_issue_value_i : bundle_i.sc.value;
 
+  // loop-end advances of a register-count setup apply for a zero count only
+  ring_dec_t [RING_UNITS-1:0] ring_i;
+
+  assign ring_i = (bundle_i.loop_count_wait && (scalar_issue_value_i[LOOP_COUNT_W-1:0] != '0))
+                ? bundle_i.ring_counted
+                : bundle_i.ring;
+
   ils_agu u_agu (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .issue_agu_clear_i     (debug_issue_start),
       .issue_agu_fire_i      (fire_i),
-      .issue_agu_ring_i      (bundle_i.ring),
+      .issue_agu_ring_i      (ring_i),
       .issue_agu_imm_i       (bundle_i.ls.imm),
       .issue_agu_offset_i    (bundle_i.ls.offset),
       .issue_agu_seta_i      (bundle_i.sc.seta),
