@@ -586,8 +586,10 @@ module tb_issue;
         advanced[ar] = 1;
       end
     end
+    // a register-count setup carries the advances of a zero count
     for (int level = 0; level < LOOP_LEVELS; level++) begin
-      if (item.fetched.advance[level].valid) begin
+      if (item.fetched.advance[level].valid &&
+          !(item.fetched.loop_count_wait && m_sreg[field(sc, 8, 5)][15:0] != 0)) begin
         int ar;
         ar = int'(item.fetched.advance[level].ar);
         increment[ar] += sign_extend(m_step[ar], 16);
