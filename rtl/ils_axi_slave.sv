@@ -307,6 +307,7 @@ module ils_axi_slave
   logic wr_is_pmem;
   logic rd_is_dmem;
   logic rd_is_pmem;
+  logic wr_pmem_bundles;
   logic wr_pmem_request;
   logic rd_pmem_request;
   logic pmem_grant_write;
@@ -318,15 +319,19 @@ module ils_axi_slave
     rd_is_dmem = rd_beat_target == TARGET_DMEM;
     rd_is_pmem = rd_beat_target == TARGET_PMEM;
 
+    // A partial-strobe beat with no whole bundle writes nothing, so it takes
+    // no program-memory cycle and completes like an unmapped beat.
+    wr_pmem_bundles = wr_is_pmem && debug_host_pmem_en && (wr_beat_bundle_en != '0);
+
     slave_arb_wr_valid = wr_beat_valid && wr_is_dmem && wr_flight_ready;
     slave_arb_rd_valid = rd_beat_valid && rd_is_dmem && rd_flight_ready;
-    wr_pmem_request    = wr_beat_valid && wr_is_pmem && debug_host_pmem_en && wr_flight_ready;
+    wr_pmem_request    = wr_beat_valid && wr_pmem_bundles && wr_flight_ready;
     rd_pmem_request    = rd_beat_valid && rd_is_pmem && debug_host_pmem_en && rd_flight_ready;
 
     // beats that touch no memory complete without a grant
     if (wr_is_dmem) begin
       wr_take = slave_arb_wr_valid && arb_slave_wr_ready;
-    end else if (wr_is_pmem && debug_host_pmem_en) begin
+    end else if (wr_pmem_bundles) begin
       wr_take = pmem_grant_write;
     end else begin
       wr_take = wr_beat_valid && wr_flight_ready;
