@@ -66,12 +66,12 @@ module ils_ram_sp #(
   logic [WIDTH-1:0] mem_q [DEPTH];
 
   function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH+31:0] word;
+    logic [WIDTH-1:0] word;
     word = '0;
     for (int unsigned chunk = 0; chunk < WIDTH; chunk += 32) begin
-      word = {word[WIDTH-1:0], 32'($urandom)};
+      word = WIDTH'({word, 32'($urandom)});
     end
-    return word[WIDTH-1:0];
+    return word;
   endfunction
 
   // Reset scrambles the array, because a reset that interrupts a write can
