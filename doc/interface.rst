@@ -678,33 +678,33 @@ SLVERR, and such a read returns zero. Unused bits read as zero.
 
 .. table:: AXI4-Lite registers
 
-   ================= ====== ====== ===================================================================
-   Offset            Name   Access Fields
-   ================= ====== ====== ===================================================================
-   0x000             ID     RO     0x494C5356
-   0x004             CONFIG RO     [7:0] lanes, [15:8] log2 words per lane, [23:16] log2 AXI4 bytes
-   0x008             CONTROL WO    [0] START, [1] HALT, [2] RESUME, [3] STEP, [4] ABORT
-   0x00C             START_PC RW   [10:0] start address
-   0x010             STATUS RO/W1C [2:0] state, [8] semaphore error (write 1 to clear)
-   0x014             FAULT  RO     [2:0] cause, [27:16] fault program counter
-   0x018             PC     RO     [10:0] address of the next bundle to issue
-   0x01C             BREAK  RW     [10:0] breakpoint address, [31] enable
-   0x020             IRQ_STATUS W1C [0] done, [1] fault
-   0x024             IRQ_ENABLE RW  [0] done, [1] fault
-   0x030             SNAPSHOT WO   Any write copies every counter into its read registers
-   0x040 + 4 x lane  FLAGS  W1C    [4:0] sticky flags of the lane (NV DZ OF UF NX)
-   0x080 + 16 x sem  SEM    RO     [15:0] semaphore value
-   0x084 + 16 x sem  SEM_ADD WO    Add wdata[15:0]
-   0x088 + 16 x sem  SEM_SUB WO    Subtract wdata[15:0]
-   0x100             CYCLES RO     Low word, high word at +4
-   0x108             BUNDLES RO    Bundles issued
-   0x110             STALL_EMPTY RO Cycles with no bundle ready to issue
-   0x118             STALL_OPERAND RO Cycles stalled on an operand in flight
-   0x120             STALL_ORDER RO Cycles stalled on write order or the slot 1 result path
-   0x128             STALL_MEMORY RO Cycles withheld for an AXI4 beat
-   0x130             STALL_SEMAPHORE RO Cycles waiting on a semaphore
-   0x138             COMPUTE_OPS RO Compute-slot operations issued
-   ================= ====== ====== ===================================================================
+   ================ =============== ======= ================================================================
+   Offset           Name            Access  Fields
+   ================ =============== ======= ================================================================
+   0x000            ID              RO      0x494C5356
+   0x004            CONFIG          RO      [7:0] lanes, [15:8] log2 words per lane, [23:16] log2 AXI4 bytes
+   0x008            CONTROL         WO      [0] START, [1] HALT, [2] RESUME, [3] STEP, [4] ABORT
+   0x00C            START_PC        RW      [10:0] start address
+   0x010            STATUS          RO, W1C [2:0] state, [8] semaphore error (write 1 to clear)
+   0x014            FAULT           RO      [2:0] cause, [27:16] fault program counter
+   0x018            PC              RO      [10:0] address of the next bundle to issue
+   0x01C            BREAK           RW      [10:0] breakpoint address, [31] enable
+   0x020            IRQ_STATUS      W1C     [0] done, [1] fault
+   0x024            IRQ_ENABLE      RW      [0] done, [1] fault
+   0x030            SNAPSHOT        WO      Any write copies every counter into its read registers
+   0x040 + 4 x lane FLAGS           W1C     [4:0] sticky flags of the lane (NV DZ OF UF NX)
+   0x080 + 16 x sem SEM             RO      [15:0] semaphore value
+   0x084 + 16 x sem SEM_ADD         WO      Add wdata[15:0]
+   0x088 + 16 x sem SEM_SUB         WO      Subtract wdata[15:0]
+   0x100            CYCLES          RO      Cycles running, low word (high word at +4, likewise below)
+   0x108            BUNDLES         RO      Bundles issued
+   0x110            STALL_EMPTY     RO      Cycles with no bundle ready to issue
+   0x118            STALL_OPERAND   RO      Cycles stalled on an operand in flight
+   0x120            STALL_ORDER     RO      Cycles stalled on write order or the slot 1 result path
+   0x128            STALL_MEMORY    RO      Cycles withheld for an AXI4 beat
+   0x130            STALL_SEMAPHORE RO      Cycles waiting on a semaphore
+   0x138            COMPUTE_OPS     RO      Compute-slot operations issued
+   ================ =============== ======= ================================================================
 
 STATE reads 0 IDLE, 1 RUNNING, 2 HALTED, 3 DONE and 4 FAULTED. The interrupt
 output is high while any bit of IRQ_STATUS is set together with its enable
@@ -756,7 +756,7 @@ is given below.
    ========================================================== ==========================================================
 
 14 Special-function algorithm
-============================
+=============================
 
 14.1 Operand Decomposition
 --------------------------
