@@ -1,0 +1,1647 @@
+// =============================================================================
+// ils_tb_tests.svh : Directed top-level tests
+// =============================================================================
+
+// ===========================================================================
+// Smoke
+// ===========================================================================
+
+class ils_test_smoke extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  virtual task body();
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    emit_load_inputs(4, 0, 1'b0);
+    emit_output_pointer();
+    void'(code.emit(.c0(add(4, 0, 1)), .c1(mul(5, 2, 3))));
+    void'(code.emit(.ls(store_next(4)), .c0(asm::cop(C_MAC, 6, 0, 3, .acc_en(1'b0)))));
+    void'(code.emit(.ls(store_next(5))));
+    void'(code.emit(.ls(store_next(6))));
+    void'(code.emit(.ls(asm::mem(L_ST32, 0, 6, AMODE_POSTIMM, 3))));
+    void'(code.emit(.ls(asm::mem(L_ST32, 1, 6, AMODE_POSTIMM, 1))));
+    void'(code.emit(asm::end_op()));
+    execute();
+    env.check_dmem(model);
+  endtask
+endclass
+
+// ===========================================================================
+// Loops
+// ===========================================================================
+
+// counts of one and zero, immediate and from a register
+class ils_test_loop_counts extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  virtual task body();
+    int unsigned at;
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    emit_load_inputs(4);
+    emit_output_pointer();
+    void'(code.emit(asm::seta(5, AFIELD_STEP, 6)));
+    void'(code.emit(asm::seta(5, AFIELD_PTR, output_base + 200)));
+
+    // immediate one
+    at = code.cursor;
+    void'(code.emit(asm::loop(at + 2, 1)));
+    void'(code.emit(.c0(add(4, 0, 1))));
+    void'(code.emit(.ls(store_next(4))));
+
+    // immediate zero
+    at = code.cursor;
+    void'(code.emit(asm::loop(at + 2, 0), .ls(store_next(3))));
+    void'(code.emit(.ls(store_next(0))));
+    void'(code.emit(.ls(store_next(1))));
+
+    // register zero and one
+    void'(code.emit(asm::movi(1, 0)));
+    at = code.cursor;
+    void'(code.emit(asm::loop_sreg(at + 2, 1)));
+    void'(code.emit(.ls(store_next(2))));
+    void'(code.emit(.ls(store_next(3))));
+    void'(code.emit(asm::movi(2, 1)));
+    at = code.cursor;
+    void'(code.emit(asm::loop_sreg(at + 1, 2)));
+    void'(code.emit(.ls(store_next(2)), .c1(asm::cop(C_SUB, 5, 2, 3))));
+
+    // single-bundle body of count one with an advance
+    at = code.cursor;
+    void'(code.emit(asm::loop(at + 1, 1, 1'b1, 5)));
+    void'(code.emit(.ls(asm::mem(L_ST64, 5, 5, AMODE_OFFSET, 0))));
+    void'(code.emit(.ls(asm::mem(L_ST64, 4, 5, AMODE_OFFSET, 0))));
+
+    // register count of three after an immediate zero on the next bundle
+    void'(code.emit(asm::movi(3, 3)));
+    at = code.cursor;
+    void'(code.emit(asm::loop(at + 1, 0)));
+    void'(code.emit(.ls(store_next(0))));
+    at = code.cursor;
+    void'(code.emit(asm::loop_sreg(at + 1, 3, 1'b1, 5)));
+    void'(code.emit(.ls(asm::mem(L_ST64, 1, 5, AMODE_POSTIMM, 2))));
+    void'(code.emit(.ls(store_next(5))));
+    void'(code.emit(asm::end_op()));
+    execute();
+    env.check_dmem(model);
+  endtask
+endclass
+
+// a loop whose end is bundle 2047, with END there or falling off the end
+class ils_test_loop_end_last extends ils_tb_directed;
+  bit with_end;
+
+  function new(string name, bit [63:0] seed, ils_tb_env env, bit with_end);
+    super.new(name, seed, env);
+    this.with_end = with_end;
+  endfunction
+
+  virtual task body();
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    code.cursor   = PMEM_DEPTH - 14;
+    code.start_pc = 11'(code.cursor);
+    void'(code.emit(asm::seta(6, AFIELD_STEP, 2)));
+    emit_output_pointer();
+    emit_load_inputs(2, 0, 1'b0);
+    void'(code.emit(asm::loop(PMEM_DEPTH - 1, 3, 1'b1, 6)));
+    void'(code.emit(.c0(add(2, 0, 1))));
+    void'(code.emit(.c1(mul(3, 0, 1))));
+    code.nops(PMEM_DEPTH - 1 - code.cursor);
+    void'(code.emit(.ls(asm::mem(L_ST64, 2, 6, AMODE_OFFSET, 0)),
+                    .sc(with_end ? asm::end_op() : 32'h0)));
+    execute();
+    if (with_end && model_result != ils_model_pkg::STEP_DONE)
+      ils_tb_log::error("model did not end at bundle 2047");
+    if (!with_end && model.fault_cause != 4)
+      ils_tb_log::error($sformatf("model fault cause %0d, expected fetch end", model.fault_cause));
+    env.check_dmem(model);
+  endtask
+endclass
+
+// loop-end and last bundles that stall on operands and semaphores
+class ils_test_loop_stall extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  virtual task body();
+    int unsigned at;
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    emit_load_inputs(4);
+    emit_output_pointer();
+    void'(code.emit(asm::seta(6, AFIELD_STEP, 2)));
+
+    // operand stall on the loop end, carried round the loop
+    at = code.cursor;
+    void'(code.emit(asm::loop(at + 2, 5, 1'b1, 6)));
+    void'(code.emit(.c0(mul(4, 0, 1)), .c1(asm::cop(C_RCP, 5, 2))));
+    void'(code.emit(.ls(asm::mem(L_ST64, 4, 6, AMODE_OFFSET, 0)), .c0(add(0, 4, 3))));
+
+    // semaphore stall on the loop end
+    at = code.cursor;
+    void'(code.emit(asm::loop(at + 2, 3, 1'b1, 6)));
+    void'(code.emit(asm::spost(1, 2)));
+    void'(code.emit(asm::swait(1, 2), .ls(asm::mem(L_ST64, 5, 6, AMODE_OFFSET, 0))));
+
+    // the last bundle waits for a reciprocal square root
+    void'(code.emit(.c1(asm::cop(C_RSQ, 6, 3))));
+    void'(code.emit(asm::end_op(), .ls(asm::mem(L_ST64, 6, 6, AMODE_OFFSET, 0))));
+    execute();
+    env.check_dmem(model);
+  endtask
+endclass
+
+// a load on the loop end sees the old pointer, the next bundle the new one
+class ils_test_loop_pointer extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  virtual task body();
+    int unsigned at;
+    env.randomize_dmem_image();
+    void'(code.emit(asm::seta(0, AFIELD_PTR, input_base + 8)));
+    void'(code.emit(asm::seta(0, AFIELD_STEP, 2)));
+    void'(code.emit(asm::seta(1, AFIELD_PTR, input_base + 40)));
+    void'(code.emit(asm::seta(1, AFIELD_STEP, 16'hFFFC)));
+    emit_output_pointer();
+
+    at = code.cursor;
+    void'(code.emit(asm::loop(at + 3, 4, 1'b1, 0)));
+    void'(code.emit(.ls(asm::mem(L_LD64, 1, 0, AMODE_OFFSET, 0))));
+    void'(code.emit(.ls(store_next(1))));
+    void'(code.emit(.ls(asm::mem(L_LD64, 2, 0, AMODE_OFFSET, 0))));
+    void'(code.emit(.ls(asm::mem(L_LD64, 3, 0, AMODE_OFFSET, 0))));
+    void'(code.emit(.ls(store_next(2))));
+    void'(code.emit(.ls(store_next(3))));
+
+    // post-increment on the loop end, summed with the advance
+    at = code.cursor;
+    void'(code.emit(asm::loop(at + 2, 3, 1'b1, 1)));
+    void'(code.emit(.ls(asm::mem(L_LD64, 4, 1, AMODE_OFFSET, 0))));
+    void'(code.emit(.ls(asm::mem(L_LD32, 5, 1, AMODE_POSTIMM, 7))));
+    void'(code.emit(.ls(asm::mem(L_LD64, 6, 1, AMODE_OFFSET, 0))));
+    void'(code.emit(.ls(store_next(4))));
+    void'(code.emit(.ls(store_next(5))));
+    void'(code.emit(.ls(store_next(6))));
+    void'(code.emit(asm::end_op()));
+    execute();
+    env.check_dmem(model);
+  endtask
+endclass
+
+// nested loops sharing one end, inner setups on every outer pass, and no
+// cycle spent on any of it
+class ils_test_nested_loops extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  function void emit_prologue();
+    code = new();
+    emit_load_inputs(4);
+    emit_output_pointer();
+    void'(code.emit(asm::seta(6, AFIELD_MLEN, 128)));
+    void'(code.emit(asm::seta(6, AFIELD_MBASE, output_base)));
+    void'(code.emit(asm::seta(5, AFIELD_PTR, output_base + 128)));
+    void'(code.emit(asm::seta(5, AFIELD_STEP, 2)));
+    void'(code.emit(asm::seta(5, AFIELD_MLEN, 64)));
+    void'(code.emit(asm::seta(5, AFIELD_MBASE, output_base + 128)));
+  endfunction
+
+  function void emit_tail();
+    code.nops(LAT_MAX + 4);
+    void'(code.emit(asm::end_op()));
+  endfunction
+
+  virtual task body();
+    counters_t straight;
+    longint    straight_drain;
+    longint    drain;
+    int unsigned at;
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+
+    // straight code gives the start and drain cost
+    emit_prologue();
+    code.nops(20);
+    emit_tail();
+    execute();
+    straight        = counters;
+    straight_drain = straight.cycles - straight.bundles - straight.stall_empty;
+
+    // three levels on one end bundle
+    emit_prologue();
+    at = code.cursor;
+    void'(code.emit(asm::loop(at + 6, 3, 1'b1, 5)));
+    void'(code.emit(.ls(store_next(0))));
+    void'(code.emit(asm::loop(at + 6, 4)));
+    void'(code.emit(.ls(store_next(1))));
+    void'(code.emit(asm::loop(at + 6, 2, 1'b1, 5)));
+    void'(code.emit(.ls(store_next(2)), .c0(add(7, 0, 1))));
+    void'(code.emit(.ls(asm::mem(L_ST64, 3, 5, AMODE_OFFSET, 0))));
+    // single-bundle inner body set up on every pass
+    at = code.cursor;
+    void'(code.emit(asm::loop(at + 3, 5)));
+    void'(code.emit(.ls(store_next(2))));
+    void'(code.emit(asm::loop(at + 3, 3)));
+    void'(code.emit(.ls(store_next(3))));
+    emit_tail();
+    execute();
+    drain = counters.cycles - counters.bundles - counters.stall_empty;
+    if (counters.stall_empty != straight.stall_empty || drain != straight_drain ||
+        counters.stall_operand != 0 || counters.stall_order != 0 || counters.stall_memory != 0 ||
+        counters.stall_semaphore != 0)
+      ils_tb_log::error($sformatf("loops cost cycles: %s, straight code %s",
+                                  env.counters_text(counters), env.counters_text(straight)));
+    env.check_dmem(model);
+  endtask
+endclass
+
+// a zero-count inner loop whose end is the outer loop's end
+class ils_test_zero_inner extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  virtual task body();
+    int unsigned at;
+    env.randomize_dmem_image();
+    emit_load_inputs(4);
+    emit_output_pointer();
+    void'(code.emit(asm::seta(5, AFIELD_PTR, input_base + 20)));
+    void'(code.emit(asm::seta(5, AFIELD_STEP, 2)));
+    void'(code.emit(asm::movi(1, 0)));
+
+    // immediate zero
+    at = code.cursor;
+    void'(code.emit(asm::loop(at + 4, 3, 1'b1, 5)));
+    void'(code.emit(.ls(store_next(0))));
+    void'(code.emit(asm::loop(at + 4, 0), .ls(asm::mem(L_LD64, 8, 5, AMODE_OFFSET, 0))));
+    void'(code.emit(.ls(store_next(1))));
+    void'(code.emit(.ls(store_next(2))));
+    void'(code.emit(.ls(store_next(8))));
+
+    // register zero, two levels above it on the same end
+    at = code.cursor;
+    void'(code.emit(asm::loop(at + 5, 2, 1'b1, 5)));
+    void'(code.emit(asm::loop(at + 5, 2)));
+    void'(code.emit(.ls(store_next(3))));
+    void'(code.emit(asm::loop_sreg(at + 5, 1), .ls(asm::mem(L_LD64, 9, 5, AMODE_OFFSET, 0))));
+    void'(code.emit(.ls(store_next(0))));
+    void'(code.emit(.ls(store_next(1))));
+    void'(code.emit(.ls(store_next(9))));
+    void'(code.emit(asm::end_op()));
+    execute();
+    env.check_dmem(model);
+  endtask
+endclass
+
+// register-count inner loops on a shared end below an advancing outer loop
+class ils_test_register_count extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  virtual task body();
+    int unsigned at;
+    env.randomize_dmem_image();
+    emit_load_inputs(3);
+    emit_output_pointer();
+    void'(code.emit(asm::seta(4, AFIELD_PTR, input_base + 60)));
+    void'(code.emit(asm::seta(4, AFIELD_STEP, 16'hFFFE)));
+    void'(code.emit(asm::seta(5, AFIELD_PTR, input_base + 100)));
+    void'(code.emit(asm::seta(5, AFIELD_STEP, 4)));
+    void'(code.emit(asm::movi(4, 3)));
+    void'(code.emit(asm::movi(5, 2)));
+
+    // outer advance only
+    at = code.cursor;
+    void'(code.emit(asm::loop(at + 5, 4, 1'b1, 4)));
+    void'(code.emit(.ls(store_next(0))));
+    void'(code.emit(asm::loop_sreg(at + 5, 4)));
+    void'(code.emit(.ls(asm::mem(L_LD64, 3, 4, AMODE_OFFSET, 0))));
+    void'(code.emit(.ls(store_next(3))));
+    void'(code.emit(.ls(store_next(1))));
+    void'(code.emit(.ls(asm::mem(L_LD64, 4, 4, AMODE_OFFSET, 0))));
+    void'(code.emit(.ls(store_next(4))));
+
+    // both levels advance, the inner from a register count
+    at = code.cursor;
+    void'(code.emit(asm::loop(at + 4, 3, 1'b1, 4)));
+    void'(code.emit(asm::loop_sreg(at + 4, 5, 1'b1, 5)));
+    void'(code.emit(.ls(asm::mem(L_LD64, 5, 5, AMODE_OFFSET, 0))));
+    void'(code.emit(.ls(asm::mem(L_LD64, 6, 4, AMODE_OFFSET, 0))));
+    void'(code.emit(.ls(store_next(5))));
+    void'(code.emit(.ls(asm::mem(L_LD64, 7, 4, AMODE_OFFSET, 0))));
+    void'(code.emit(.ls(asm::mem(L_LD64, 8, 5, AMODE_OFFSET, 0))));
+    void'(code.emit(.ls(store_next(7))));
+    void'(code.emit(.ls(store_next(8))));
+    void'(code.emit(asm::end_op()));
+    execute();
+    env.check_dmem(model);
+  endtask
+endclass
+
+// rings wrapped at both edges with summed steps
+class ils_test_modulo extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  task emit_ring(int unsigned ar, int unsigned base, int unsigned length, int unsigned step,
+                 int unsigned pointer);
+    void'(code.emit(asm::seta(ar, AFIELD_MBASE, base)));
+    void'(code.emit(asm::seta(ar, AFIELD_MLEN, length)));
+    void'(code.emit(asm::seta(ar, AFIELD_STEP, step)));
+    void'(code.emit(asm::seta(ar, AFIELD_PTR, pointer)));
+  endtask
+
+  virtual task body();
+    int unsigned at;
+    int unsigned top;
+    env.randomize_dmem_image();
+    top = 2 * TB_DMEM_WORDS;
+    emit_output_pointer();
+    emit_ring(0, 8, 12, 16'hFFFA, 10);
+    emit_ring(1, 40, 16, 10, 46);
+    emit_ring(2, 16'hFFF0, 16, 16'hFFFE, 16'hFFF2);
+    emit_ring(3, top - 8, 8, 4, top - 4);
+    emit_ring(4, output_base + 100, 6, 2, output_base + 104);
+
+    at = code.cursor;
+    void'(code.emit(asm::loop(at + 6, 9, 1'b1, 0)));
+    // offsets across both edges
+    void'(code.emit(.ls(asm::mem(L_LD64, 1, 0, AMODE_OFFSET, 13))));
+    void'(code.emit(.ls(asm::mem(L_LD64, 2, 0, AMODE_OFFSET, -5))));
+    // post-increment summed with the loop advance
+    void'(code.emit(.ls(asm::mem(L_LD64, 3, 1, AMODE_POSTIMM, 6))));
+    void'(code.emit(.ls(asm::mem(L_LD32, 4, 2, AMODE_POSTSTEP, 0))));
+    void'(code.emit(.ls(asm::mem(L_LD64, 5, 3, AMODE_POSTSTEP, 0)), .c0(add(10, 1, 2, 1'b1))));
+    void'(code.emit(.ls(asm::mem(L_LD64, 6, 0, AMODE_POSTIMM, 4)), .c1(mul(11, 3, 5, 1'b1))));
+    void'(code.emit(.ls(asm::mem(L_ST64, 1, 4, AMODE_POSTIMM, 4))));
+    void'(code.emit(.ls(store_next(2))));
+    void'(code.emit(.ls(store_next(3))));
+    void'(code.emit(.ls(store_next(4))));
+    void'(code.emit(.ls(store_next(5))));
+    void'(code.emit(.ls(store_next(6))));
+    void'(code.emit(.ls(asm::mem(L_ST32, 6, 4, AMODE_POSTIMM, -3))));
+    void'(code.emit(asm::end_op()));
+    execute();
+    env.check_dmem(model);
+  endtask
+endclass
+
+// a lane-offset write followed at once by a load that uses it
+class ils_test_lane_offset extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  virtual task body();
+    env.randomize_dmem_image();
+    emit_load_inputs(4);
+    emit_output_pointer();
+    void'(code.emit(asm::seta(0, AFIELD_PTR, input_base + 16)));
+    void'(code.emit(asm::movi(2, 5)));
+
+    void'(code.emit(asm::lofs(6)));
+    void'(code.emit(.ls(asm::mem(L_LD64, 4, 0, AMODE_OFFSET, 0, 1'b1))));
+    void'(code.emit(.ls(asm::mem(L_ST64, 4, 6, AMODE_POSTIMM, 2, 1'b1))));
+    void'(code.emit(.ls(asm::lofsv(3))));
+    void'(code.emit(.ls(asm::mem(L_ST64, 1, 6, AMODE_POSTIMM, 2, 1'b1))));
+    // same bundle uses the old offset, the next one the new
+    void'(code.emit(asm::lofs_sreg(2), .ls(asm::mem(L_LD64, 5, 0, AMODE_OFFSET, 2, 1'b1))));
+    void'(code.emit(.ls(asm::mem(L_LD32, 6, 0, AMODE_OFFSET, 3, 1'b1))));
+    void'(code.emit(.ls(asm::lofsv(2))));
+    void'(code.emit(.ls(asm::mem(L_LD64, 7, 0, AMODE_OFFSET, 4, 1'b1))));
+    void'(code.emit(.ls(store_next(5))));
+    void'(code.emit(.ls(store_next(6))));
+    void'(code.emit(.ls(store_next(7))));
+    void'(code.emit(asm::end_op()));
+    execute();
+    env.check_dmem(model);
+  endtask
+endclass
+
+// ===========================================================================
+// Arithmetic corners
+// ===========================================================================
+
+// add, subtract, multiply and move with infinities, signed zeros and NaNs
+class ils_test_fp_specials extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  function bit [31:0] special_f32();
+    bit [31:0] table32[12];
+    table32 = '{32'h0000_0000, 32'h8000_0000, 32'h7F80_0000, 32'hFF80_0000, 32'h7FC0_0001,
+                32'hFFC0_0000, 32'h7F80_0001, 32'h3F80_0000, 32'hBF80_0000, 32'h7F7F_FFFF,
+                32'h0000_0001, 32'h0080_0000};
+    return table32[rng.below(12)];
+  endfunction
+
+  function bit [15:0] special_f16();
+    bit [15:0] table16[11];
+    table16 = '{16'h0000, 16'h8000, 16'h7C00, 16'hFC00, 16'h7E01, 16'hFE00, 16'h7C01, 16'h3C00,
+                16'hBC00, 16'h7BFF, 16'h0001};
+    return table16[rng.below(11)];
+  endfunction
+
+  virtual task body();
+    int unsigned at;
+    env.randomize_dmem_image();
+    for (int unsigned lane = 0; lane < TB_LANES; lane++)
+      for (int unsigned addr32 = input_base; addr32 < input_base + 256; addr32 += 4) begin
+        env.dmem_image[lane][addr32]     = special_f32();
+        env.dmem_image[lane][addr32 + 1] = special_f32();
+        env.dmem_image[lane][addr32 + 2] = {special_f16(), special_f16()};
+        env.dmem_image[lane][addr32 + 3] = {special_f16(), special_f16()};
+      end
+    void'(code.emit(asm::seta(7, AFIELD_PTR, input_base)));
+    emit_output_pointer();
+    void'(code.emit(asm::seta(6, AFIELD_MLEN, 256)));
+    void'(code.emit(asm::seta(6, AFIELD_MBASE, output_base)));
+    at = code.cursor;
+    void'(code.emit(asm::loop(at + 10, 32)));
+    void'(code.emit(.ls(asm::mem(L_LD64, 0, 7, AMODE_POSTIMM, 2))));
+    void'(code.emit(.ls(asm::mem(L_LD64, 1, 7, AMODE_POSTIMM, 2))));
+    void'(code.emit(.ls(asm::mem(L_LD64, 2, 7, AMODE_POSTIMM, 2))));
+    void'(code.emit(.ls(asm::mem(L_LD64, 3, 7, AMODE_POSTIMM, 2))));
+    void'(code.emit(.c0(add(4, 0, 1)), .c1(asm::cop(C_SUB, 5, 0, 1, .conj_c(1'b1)))));
+    void'(code.emit(.c0(add(6, 2, 3, 1'b1)), .c1(asm::cop(C_SUB, 7, 2, 3, 1'b1, .neg(1'b1)))));
+    void'(code.emit(.c0(asm::cop(C_MOV, 8, 1)), .c1(mul(9, 0, 1))));
+    void'(code.emit(.ls(store_next(4)), .c0(mul(10, 2, 3, 1'b1)),
+                    .c1(asm::cop(C_MAC, 11, 1, 0, .conj_a(1'b1)))));
+    void'(code.emit(.ls(store_next(5)), .c0(asm::cop(C_SUB, 12, 1, 0, .neg(1'b1)))));
+    void'(code.emit(.ls(store_next(6)), .c1(asm::cop(C_MOV, 13, 3))));
+    void'(code.emit(.ls(store_next(7))));
+    void'(code.emit(.ls(store_next(8))));
+    void'(code.emit(.ls(store_next(9))));
+    void'(code.emit(.ls(store_next(10))));
+    void'(code.emit(.ls(store_next(11))));
+    void'(code.emit(.ls(store_next(12))));
+    void'(code.emit(.ls(store_next(13))));
+    void'(code.emit(asm::end_op()));
+    code.put(at, asm::bundle(asm::loop(code.cursor - 2, 32)));
+    execute();
+    env.check_dmem(model);
+  endtask
+endclass
+
+// binary16 accumulation that overflows and keeps going
+class ils_test_f16_overflow extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  virtual task body();
+    int unsigned at;
+    env.randomize_dmem_image();
+    // magnitudes of 128 to 255 make products near 2^15
+    for (int unsigned lane = 0; lane < TB_LANES; lane++)
+      for (int unsigned addr32 = input_base; addr32 < input_base + 16; addr32++)
+        env.dmem_image[lane][addr32] = {1'(rng.below(4) == 0), 5'd22, 10'(rng.next32()),
+                                        1'(rng.below(4) == 0), 5'd22, 10'(rng.next32())};
+    emit_load_inputs(4);
+    emit_output_pointer();
+    void'(code.emit(.c0(asm::cop(C_MUL, 0, 0, 1, 1'b1, .dst_acc(1'b1))),
+                    .c1(asm::cop(C_MUL, 1, 2, 3, 1'b1, .dst_acc(1'b1)))));
+    at = code.cursor;
+    void'(code.emit(asm::loop(at + 2, 6)));
+    void'(code.emit(.c0(asm::cop(C_MAC, 0, 0, 1, 1'b1, .dst_acc(1'b1), .acc_en(1'b1), .acc(0))),
+                    .c1(asm::cop(C_MAC, 1, 2, 3, 1'b1, .dst_acc(1'b1), .acc_en(1'b1), .acc(1),
+                                 .conj_c(1'b1)))));
+    void'(code.emit(.c0(asm::cop(C_MOV, 4, 0, .a_acc(1'b1))),
+                    .c1(asm::cop(C_MOV, 5, 1, .a_acc(1'b1)))));
+    void'(code.emit(.ls(store_next(4)),
+                    .c0(asm::cop(C_ADD, 6, 0, 4, 1'b1, .a_acc(1'b1)))));
+    void'(code.emit(.ls(store_next(5))));
+    void'(code.emit(.ls(store_next(6))));
+    void'(code.emit(asm::end_op()));
+    execute();
+    env.check_dmem(model);
+  endtask
+endclass
+
+// ===========================================================================
+// Program end and faults
+// ===========================================================================
+
+// a stalled END followed by an illegal bundle ends DONE with every store
+class ils_test_stalled_end extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  virtual task body();
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    emit_load_inputs(4);
+    emit_output_pointer();
+    void'(code.emit(.ls(store_next(0)), .c1(asm::cop(C_RCP, 5, 1))));
+    void'(code.emit(.ls(store_next(1)), .c0(mul(4, 2, 3))));
+    void'(code.emit(asm::end_op(), .ls(store_next(5))));
+    code.put(code.cursor, '1);
+    code.put(code.cursor + 1, '1);
+    execute();
+    env.check_dmem(model);
+  endtask
+endclass
+
+class ils_test_end_last extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  virtual task body();
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    code.cursor   = PMEM_DEPTH - 9;
+    code.start_pc = 11'(code.cursor);
+    emit_load_inputs(2, 0, 1'b0);
+    emit_output_pointer();
+    void'(code.emit(.c0(mul(2, 0, 1))));
+    void'(code.emit(.ls(store_next(0))));
+    void'(code.emit(.ls(store_next(1))));
+    void'(code.emit(.c1(asm::cop(C_RSQ, 3, 0))));
+    void'(code.emit(asm::end_op(), .ls(store_next(3))));
+    if (code.cursor != PMEM_DEPTH) ils_tb_log::error("END is not on bundle 2047");
+    execute();
+    env.check_dmem(model);
+  endtask
+endclass
+
+// one run per fault, each after a few legal bundles, START from FAULTED
+class ils_test_faults extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  function void begin_case();
+    code = new();
+    emit_load_inputs(2, 0, 1'b0);
+    emit_output_pointer();
+    void'(code.emit(.c1(mul(2, 0, 1))));
+    void'(code.emit(.ls(store_next(0))));
+  endfunction
+
+  task finish_case(string what, int unsigned cause);
+    void'(code.emit(.ls(store_next(2))));
+    void'(code.emit(asm::end_op()));
+    execute(1'b0);
+    if (model.fault_cause != cause)
+      ils_tb_log::error($sformatf("%s: model fault cause %0d, expected %0d", what,
+                                  model.fault_cause, cause));
+  endtask
+
+  virtual task body();
+    int unsigned at;
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    env.load_dmem();
+    prepare_model(1'b1);
+
+    begin_case();
+    void'(code.emit({S_ALU, 23'd0, 4'hC}));
+    finish_case("ALU function 0xC", 1);
+
+    begin_case();
+    void'(code.emit(.ls(asm::mem(L_LD64, 3, 7, amode_e'(2'd3), 0))));
+    finish_case("address mode 3", 1);
+
+    begin_case();
+    void'(code.emit(.c0(asm::cop(C_RCP, 3, 0))));
+    finish_case("RCP in slot 0", 1);
+
+    begin_case();
+    void'(code.emit(.ls(asm::mem(L_LD64, 3, 7, AMODE_OFFSET, 0)), .c0(add(3, 0, 1))));
+    finish_case("two slots on v3", 1);
+
+    begin_case();
+    void'(code.emit(asm::seta(7, AFIELD_STEP, 2), .ls(asm::mem(L_LD64, 3, 7, AMODE_OFFSET, 0))));
+    finish_case("SETA and use of a7", 1);
+
+    begin_case();
+    void'(code.emit(asm::lofs(1), .ls(asm::lofsv(0))));
+    finish_case("LOFS with LOFSV", 1);
+
+    begin_case();
+    void'(code.emit(.c1(asm::cop(C_BFLY, 3, 0, .sub($clog2(TB_LANES))))));
+    finish_case("BFLY past the lanes", 1);
+
+    begin_case();
+    void'(code.emit(.c1({C_NOP, 26'd0, 1'b1})));
+    finish_case("stray bit in a NOP slot", 1);
+
+    begin_case();
+    at = code.cursor;
+    void'(code.emit(asm::loop(at + 8, 2)));
+    void'(code.emit(asm::loop(at + 8, 2)));
+    void'(code.emit(asm::loop(at + 8, 2)));
+    void'(code.emit(asm::loop(at + 8, 0)));
+    code.nops(5);
+    finish_case("fourth loop level", 2);
+
+    begin_case();
+    at = code.cursor;
+    void'(code.emit(asm::loop(at + 4, 2)));
+    void'(code.emit(asm::loop(at + 5, 0)));
+    code.nops(5);
+    finish_case("inner loop past the outer end", 3);
+
+    begin_case();
+    at = code.cursor;
+    void'(code.emit(asm::loop(at, 1)));
+    finish_case("loop ending on its own bundle", 3);
+  endtask
+endclass
+
+// ===========================================================================
+// Run control
+// ===========================================================================
+
+// HALT, STEP and RESUME keep the loop state and the full program result
+class ils_test_halt_step extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  virtual task body();
+    counters_t earlier;
+    counters_t later;
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    emit_long_loop(20, 30);
+    prepare_model(1'b1);
+    run_model();
+    load_all();
+    launch();
+    wait_issued(200);
+    env.reg_write(REG_CONTROL, CMD_HALT);
+    wait_state(RUN_HALTED);
+    for (int unsigned i = 0; i < 4; i++) begin
+      env.read_counters(earlier);
+      env.reg_write(REG_CONTROL, CMD_STEP);
+      wait_state(RUN_HALTED);
+      env.read_counters(later);
+      if (later.bundles != earlier.bundles + 1)
+        ils_tb_log::error($sformatf("STEP issued %0d bundles", later.bundles - earlier.bundles));
+    end
+    env.reg_write(REG_CONTROL, CMD_RESUME);
+    finish_run();
+    check_run();
+    env.check_dmem(model);
+  endtask
+endclass
+
+// HALT then ABORT, then a new program from IDLE
+class ils_test_halt_abort extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  virtual task body();
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    emit_long_loop(20, 30);
+    prepare_model(1'b1);
+    run_model();
+    load_all();
+    launch();
+    wait_issued(300);
+    env.reg_write(REG_CONTROL, CMD_HALT);
+    wait_state(RUN_HALTED);
+    env.reg_write(REG_CONTROL, CMD_ABORT);
+    wait_state(RUN_IDLE);
+
+    // what issued before the halt completed in full
+    scoreboard           = new_scoreboard();
+    scoreboard.seq_limit = ils_monitor_hub::issues.size();
+    scoreboard.compare_all();
+
+    // the sticky flags of the partial run are left out of the new model
+    for (int unsigned lane = 0; lane < TB_LANES; lane++)
+      env.reg_write(REG_FLAGS + 12'(4 * lane), 32'h1F);
+    model = null;
+    code  = new();
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    emit_load_inputs(4, 0, 1'b0);
+    emit_output_pointer();
+    void'(code.emit(.c0(add(4, 0, 1)), .c1(asm::cop(C_RCP, 5, 2))));
+    void'(code.emit(.ls(store_next(4))));
+    void'(code.emit(.ls(store_next(5)), .sc(asm::end_op())));
+    execute();
+    env.check_dmem(model);
+  endtask
+endclass
+
+// START is ignored while RUNNING and while HALTED
+class ils_test_start_ignored extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  virtual task body();
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    emit_long_loop(10, 30);
+    prepare_model(1'b1);
+    run_model();
+    load_all();
+    launch();
+    wait_issued(100);
+    env.reg_write(REG_START_PC, 32'h5);
+    env.reg_write(REG_CONTROL, CMD_START);
+    expect_state(RUN_RUNNING, "START while running");
+    env.reg_write(REG_CONTROL, CMD_HALT);
+    wait_state(RUN_HALTED);
+    env.reg_write(REG_CONTROL, CMD_START);
+    env.clocks(30);
+    expect_state(RUN_HALTED, "START while halted");
+    env.reg_write(REG_CONTROL, CMD_START | CMD_RESUME);
+    env.clocks(30);
+    expect_state(RUN_HALTED, "two command bits");
+    env.reg_write(REG_CONTROL, CMD_RESUME);
+    finish_run();
+    check_run();
+    env.check_dmem(model);
+  endtask
+endclass
+
+// a breakpoint inside a loop halts before every pass but the resumed one
+class ils_test_breakpoint extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  virtual task body();
+    int unsigned break_pc;
+    int unsigned halts;
+    int unsigned passes;
+    run_state_e  state;
+    bit [31:0]   data;
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    emit_long_loop(3, 4);
+    break_pc = code.cursor - 4;
+    prepare_model(1'b1);
+    run_model();
+    passes = 0;
+    foreach (model.issues[i]) if (model.issues[i].pc == break_pc) passes++;
+    load_all();
+    env.reg_write(REG_BREAK, 32'h8000_0000 | break_pc);
+    launch();
+    halts = 0;
+    for (int unsigned poll = 0; poll < 4000; poll++) begin
+      env.read_state(state);
+      if (state == RUN_DONE || state == RUN_FAULTED) break;
+      if (state != RUN_HALTED) continue;
+      halts++;
+      stops++;
+      env.reg_expect(REG_PC, break_pc, "PC at the breakpoint", 32'h7FF);
+      if (ils_monitor_hub::issues.size() != 0 && ils_monitor_hub::issues[$].pc == break_pc)
+        ils_tb_log::error("the breakpoint bundle issued before the halt");
+      env.reg_write(REG_CONTROL, CMD_RESUME);
+    end
+    if (halts != passes)
+      ils_tb_log::error($sformatf("%0d halts at the breakpoint, the bundle issues %0d times",
+                                  halts, passes));
+    env.reg_write(REG_BREAK, 32'h0);
+    finish_run();
+    check_run();
+  endtask
+endclass
+
+// SWAIT released by the host after its data write has been answered
+class ils_test_semaphore_host extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  virtual task body();
+    bit [31:0] fresh[$];
+    bit [31:0] data;
+    bit [1:0]  resp;
+    int unsigned shared_word;
+    counters_t waiting;
+
+    shared_word = input_base + 64;
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    emit_load_inputs(2);
+    emit_output_pointer();
+    void'(code.emit(asm::seta(0, AFIELD_PTR, shared_word)));
+    void'(code.emit(asm::swait(2, 3)));
+    void'(code.emit(.ls(asm::mem(L_LD64, 2, 0, AMODE_OFFSET, 0))));
+    void'(code.emit(.ls(store_next(2)), .c0(add(3, 2, 0))));
+    void'(code.emit(.ls(store_next(3)), .sc(asm::spost(3, 200))));
+    void'(code.emit(asm::end_op()));
+
+    prepare_model(1'b1);
+    model.start(code.start_pc);
+    model_result = model.run(model_limit);
+    if (model_result != ils_model_pkg::STEP_BLOCKED)
+      ils_tb_log::error($sformatf("model did not block on SWAIT (%0d)", model_result));
+    load_all();
+    launch();
+    env.clocks(100);
+    expect_state(RUN_RUNNING, "waiting on the semaphore");
+
+    // semaphore arithmetic while the core waits
+    env.reg_write(REG_SEM_SUB + 12'(16 * 2), 5);
+    env.reg_expect(REG_STATUS, 32'h100, "STATUS after a host underflow", 32'h100);
+    env.reg_write(REG_STATUS, 32'h100);
+    env.reg_expect(REG_STATUS, 32'h000, "STATUS after clearing the error", 32'h100);
+    env.reg_write(REG_SEM_ADD + 12'(16 * 3), 16'hFF80);
+    env.reg_write(REG_SEM_ADD + 12'(16 * 2), 2);
+    env.clocks(20);
+    expect_state(RUN_RUNNING, "two of three posted");
+
+    // new data, answered, then the third count
+    for (int unsigned lane = 0; lane < TB_LANES; lane++) begin
+      fresh.push_back(rng.next32());
+      fresh.push_back(rng.next32());
+      env.dmem_image[lane][shared_word]     = fresh[2 * lane];
+      env.dmem_image[lane][shared_word + 1] = fresh[2 * lane + 1];
+      model.dmem_write32(lane, shared_word, fresh[2 * lane]);
+      model.dmem_write32(lane, shared_word + 1, fresh[2 * lane + 1]);
+    end
+    env.axi.write_words(dmem_byte_address(0, shared_word), fresh, resp);
+    if (resp != AXI_RESP_OKAY) ils_tb_log::error($sformatf("shared data write answered %b", resp));
+    env.read_counters(waiting);
+    env.reg_write(REG_SEM_ADD + 12'(16 * 2), 1);
+    model.sem_host_sub(2, 5);
+    model.semaphore_error = 1'b0;
+    model.sem_host_add(3, 16'hFF80);
+    model.sem_host_add(2, 3);
+    model_result = model.run(model_limit);
+    finish_run();
+    if (waiting.stall_semaphore < 50)
+      ils_tb_log::error($sformatf("only %0d semaphore stall cycles", waiting.stall_semaphore));
+    check_run();
+    env.reg_write(REG_STATUS, 32'h100);
+  endtask
+endclass
+
+// ===========================================================================
+// Host port
+// ===========================================================================
+
+// an AXI4 write to the word the core loads every cycle, and AXI4 reads of
+// the word it stores every few cycles
+class ils_test_axi_contention extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  virtual task body();
+    int unsigned load_word;
+    int unsigned store_word;
+    int unsigned at;
+    int unsigned second_loop;
+    bit [31:0]   fresh[$];
+    bit [31:0]   seen[$];
+    bit [31:0]   reads[TB_LANES][$];
+    bit [1:0]    resp;
+    ils_axi_txn  txn;
+    longint      posted;
+
+    load_word  = input_base + 32;
+    store_word = output_base + 32;
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    emit_load_inputs(4);
+    void'(code.emit(asm::seta(0, AFIELD_PTR, load_word)));
+    void'(code.emit(asm::seta(1, AFIELD_PTR, store_word)));
+    at = code.cursor;
+    void'(code.emit(asm::loop(at + 1, 600)));
+    void'(code.emit(.ls(asm::mem(L_LD64, 10, 0, AMODE_OFFSET, 0))));
+    second_loop = code.cursor;
+    void'(code.emit(asm::loop(second_loop + 2, 300)));
+    void'(code.emit(.c0(add(0, 0, 1))));
+    void'(code.emit(.ls(asm::mem(L_ST64, 0, 1, AMODE_OFFSET, 0))));
+    void'(code.emit(asm::end_op()));
+
+    prepare_model(1'b1);
+    run_model();
+    load_all();
+    launch();
+
+    // new data for the loaded word in every lane, in one burst
+    wait_issued(40);
+    for (int unsigned lane = 0; lane < TB_LANES; lane++) begin
+      fresh.push_back(rng.next32());
+      fresh.push_back(rng.next32());
+    end
+    posted = ils_monitor_hub::cycle;
+    env.axi.write_words(dmem_byte_address(0, load_word), fresh, resp);
+    if (resp != AXI_RESP_OKAY) ils_tb_log::error($sformatf("write answered %b", resp));
+    if (ils_monitor_hub::cycle - posted > 64)
+      ils_tb_log::error($sformatf("write took %0d cycles against core loads",
+                                  ils_monitor_hub::cycle - posted));
+
+    // reads of the stored word while the second loop runs
+    while (ils_monitor_hub::issues.size() != 0 &&
+           ils_monitor_hub::issues[$].pc < second_loop) env.clocks(1);
+    for (int unsigned n = 0; n < 20; n++) begin
+      env.axi.read_words(dmem_byte_address(0, store_word), 2 * TB_LANES, seen, resp);
+      if (resp != AXI_RESP_OKAY) ils_tb_log::error($sformatf("read answered %b", resp));
+      for (int unsigned lane = 0; lane < TB_LANES; lane++) reads[lane].push_back(seen[2 * lane]);
+      env.clocks(rng.below(20));
+    end
+    finish_run();
+
+    // v10: the old word, then the new one, and nothing else
+    for (int unsigned lane = 0; lane < TB_LANES; lane++) begin
+      bit [63:0] old_value;
+      bit [63:0] new_value;
+      bit        switched;
+      int unsigned count;
+      old_value = {env.dmem_image[lane][load_word + 1], env.dmem_image[lane][load_word]};
+      new_value = {fresh[2 * lane + 1], fresh[2 * lane]};
+      switched  = 1'b0;
+      count     = 0;
+      foreach (ils_monitor_hub::writes[i]) begin
+        write_event_t w;
+        w = ils_monitor_hub::writes[i];
+        if (w.lane != lane || w.kind != ils_model_pkg::DST_VREG || w.index != 10) continue;
+        count++;
+        if (w.value == new_value) switched = 1'b1;
+        else if (w.value != old_value || switched)
+          ils_tb_log::error($sformatf("lane %0d load %0d of the contended word gave 0x%016x",
+                                      lane, count, w.value));
+      end
+      if (count != 600 || !switched)
+        ils_tb_log::error($sformatf("lane %0d: %0d loads of the contended word, new value seen %0d",
+                                    lane, count, switched));
+      model.dmem_write32(lane, load_word, fresh[2 * lane]);
+      model.dmem_write32(lane, load_word + 1, fresh[2 * lane + 1]);
+    end
+
+    // every read of the stored word gave the initial value or a stored one
+    for (int unsigned lane = 0; lane < TB_LANES; lane++) begin
+      foreach (reads[lane][n]) begin
+        bit known;
+        known = reads[lane][n] == env.dmem_image[lane][store_word];
+        foreach (model.stores[i])
+          if (model.stores[i].lane == lane && model.stores[i].addr32 == store_word &&
+              model.stores[i].data[31:0] == reads[lane][n]) known = 1'b1;
+        if (!known)
+          ils_tb_log::error($sformatf("lane %0d read %0d of the stored word gave 0x%08x", lane, n,
+                                      reads[lane][n]));
+      end
+    end
+
+    scoreboard = new_scoreboard();
+    scoreboard.skip_vreg[10] = 1'b1;
+    scoreboard.compare_all();
+    check_end_state();
+    env.check_dmem(model);
+  endtask
+endclass
+
+// RREADY low with writes and core traffic going on
+class ils_test_rready_low extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  virtual task body();
+    ils_axi_txn  reads[$];
+    ils_axi_txn  txn;
+    int unsigned at;
+    bit [31:0]   host_base;
+    longint      latency;
+    longint      worst;
+
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    emit_load_inputs(4);
+    emit_output_pointer();
+    void'(code.emit(asm::seta(0, AFIELD_PTR, input_base)));
+    void'(code.emit(asm::seta(0, AFIELD_MLEN, 64)));
+    void'(code.emit(asm::seta(6, AFIELD_MLEN, 64)));
+    void'(code.emit(asm::seta(6, AFIELD_MBASE, output_base)));
+    at = code.cursor;
+    void'(code.emit(asm::loop(at + 2, 800)));
+    void'(code.emit(.ls(asm::mem(L_LD64, 8, 0, AMODE_POSTIMM, 2))));
+    void'(code.emit(.ls(store_next(1))));
+    void'(code.emit(asm::end_op()));
+
+    prepare_model(1'b1);
+    run_model();
+    load_all();
+    env.axi.rready_hold_low = 1'b1;
+    env.axi.bready_percent  = 100;
+    launch();
+    wait_issued(20);
+
+    // reads pile up behind RREADY, their addresses away from the program
+    host_base = dmem_byte_address(0, input_base + 128);
+    for (int unsigned n = 0; n < 12; n++)
+      reads.push_back(env.axi.post(env.axi.make(1'b0, host_base + n * TB_AXI_BYTES * 4, 4,
+                                                $clog2(TB_AXI_BYTES), AXI_BURST_INCR, n)));
+
+    // single-beat writes one after another, each granted in bounded time
+    worst = 0;
+    for (int unsigned n = 0; n < 40 && core_running(); n++) begin
+      bit [31:0] address;
+      address = dmem_byte_address(0, output_base + 128) + (n % 16) * TB_AXI_BYTES;
+      txn = env.axi.make(1'b1, address, 1, $clog2(TB_AXI_BYTES), AXI_BURST_INCR, n);
+      txn.data.push_back({TB_AXI_DATA_W / 32 {rng.next32()}});
+      txn.strb.push_back('1);
+      for (int unsigned unit = 0; unit < TB_AXI_BYTES / 4; unit++)
+        env.dmem_image[dmem_lane_of(address + unit * 4)][dmem_addr32_of(address + unit * 4)] =
+          txn.data[0][unit*32+:32];
+      void'(env.axi.post(txn));
+      env.axi.wait_done(txn);
+      latency = txn.done_cycle - (txn.wbeat_cycle[0] > txn.address_cycle ? txn.wbeat_cycle[0]
+                                                                          : txn.address_cycle);
+      if (latency > worst) worst = latency;
+      if (txn.bresp != AXI_RESP_OKAY)
+        ils_tb_log::error($sformatf("write %0d answered %b", n, txn.bresp));
+    end
+    if (worst > 16 + 8)
+      ils_tb_log::error($sformatf("a write beat waited %0d cycles for its response", worst));
+
+    // the program ends with RREADY still low
+    finish_run();
+    env.axi.rready_hold_low = 1'b0;
+    foreach (reads[n]) begin
+      env.axi.wait_done(reads[n]);
+      foreach (reads[n].data[beat]) begin
+        for (int unsigned unit = 0; unit < TB_AXI_BYTES / 4; unit++) begin
+          bit [31:0] address;
+          bit [31:0] expected;
+          address  = reads[n].address + beat * TB_AXI_BYTES + unit * 4;
+          expected = env.dmem_image[dmem_lane_of(address)][dmem_addr32_of(address)];
+          if (reads[n].data[beat][unit*32+:32] != expected || reads[n].rresp[beat] != 0)
+            ils_tb_log::error($sformatf("held read 0x%05x gave 0x%08x (%b), expected 0x%08x",
+                                        address, reads[n].data[beat][unit*32+:32],
+                                        reads[n].rresp[beat], expected));
+        end
+      end
+    end
+    check_run();
+  endtask
+
+  function bit core_running();
+    return !env.axil_vif.irq;
+  endfunction
+endclass
+
+// partial strobes and narrow writes of data memory
+class ils_test_axi_strobes extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  virtual task body();
+    ils_tb_traffic traffic;
+    env.randomize_dmem_image();
+    env.load_dmem();
+    traffic = new(env, seed + 11, 0, DMEM_BYTES);
+    traffic.partial_percent  = 40;
+    traffic.unmapped_percent = 0;
+    fork
+      traffic.run();
+    join_none
+    env.clocks(4000);
+    traffic.finish();
+    ils_tb_log::info($sformatf("host traffic: %0d reads, %0d writes, %0d beats", traffic.reads,
+                               traffic.writes, traffic.beats));
+    env.check_dmem(null);
+  endtask
+endclass
+
+// a partial bundle is not written and answers SLVERR, whole bundles are
+class ils_test_pmem_strobes extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  virtual task body();
+    bit [31:0] words[$];
+    bit [1:0]  resp;
+    for (int unsigned pc = 0; pc < 64; pc++) code.put(pc, {rng.next64(), rng.next64()});
+    env.load_program(code, 0, 64);
+    for (int unsigned pass = 0; pass < 8; pass++) begin
+      ils_axi_txn  txn;
+      int unsigned pc;
+      int unsigned offset;
+      axi_data_t   data;
+      axi_strb_t   strb;
+      pc     = rng.below(60);
+      offset = (PMEM_BASE + pc * 16) % TB_AXI_BYTES;
+      txn    = env.axi.make(1'b1, PMEM_BASE + pc * 16, 1, 4, AXI_BURST_INCR, pass);
+      data   = '0;
+      strb   = '0;
+      for (int unsigned word = 0; word < TB_AXI_DATA_W / 64; word++)
+        data[word*64+:64] = rng.next64();
+      strb[offset+:16] = pass[0] ? 16'hFFFF : 16'h0FF0;
+      txn.data.push_back(data);
+      txn.strb.push_back(strb);
+      void'(env.axi.post(txn));
+      env.axi.wait_done(txn);
+      if (txn.bresp != (pass[0] ? AXI_RESP_OKAY : AXI_RESP_SLVERR))
+        ils_tb_log::error($sformatf("program memory write of bundle %0d, strobes %04x, answered %b",
+                                    pc, strb[offset+:16], txn.bresp));
+      if (pass[0]) code.image[pc] = data[offset*8+:128];
+    end
+    env.axi.read_words(PMEM_BASE, 64 * 4, words, resp);
+    if (resp != AXI_RESP_OKAY)
+      ils_tb_log::error($sformatf("program memory read answered %b", resp));
+    for (int unsigned pc = 0; pc < 64; pc++)
+      if ({words[4*pc+3], words[4*pc+2], words[4*pc+1], words[4*pc]} != code.image[pc])
+        ils_tb_log::error($sformatf("bundle %0d reads 0x%032x, expected 0x%032x", pc,
+                                    {words[4*pc+3], words[4*pc+2], words[4*pc+1], words[4*pc]},
+                                    code.image[pc]));
+  endtask
+endclass
+
+// unmapped AXI4 addresses and unlisted registers
+class ils_test_axi_decerr extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  virtual task body();
+    bit [31:0] unmapped[$];
+    bit [31:0] data;
+    env.randomize_dmem_image();
+    env.load_dmem();
+    unmapped = '{32'h0002_8000, 32'h0003_0040, 32'h8000_0000, 32'hFFFF_F000};
+    if (DMEM_BYTES < 32'h2_0000) begin
+      unmapped.push_back(DMEM_BYTES);
+      unmapped.push_back(32'h0001_F000);
+    end
+    foreach (unmapped[i]) begin
+      ils_axi_txn write_txn;
+      ils_axi_txn read_txn;
+      write_txn = env.axi.make(1'b1, unmapped[i], 2, $clog2(TB_AXI_BYTES), AXI_BURST_INCR, i);
+      repeat (2) begin
+        write_txn.data.push_back({TB_AXI_DATA_W / 32 {rng.next32()}});
+        write_txn.strb.push_back('1);
+      end
+      read_txn = env.axi.make(1'b0, unmapped[i], 3, $clog2(TB_AXI_BYTES), AXI_BURST_INCR, i);
+      void'(env.axi.post(write_txn));
+      void'(env.axi.post(read_txn));
+      env.axi.wait_done(write_txn);
+      env.axi.wait_done(read_txn);
+      if (write_txn.bresp != AXI_RESP_DECERR)
+        ils_tb_log::error($sformatf("write to 0x%08x answered %b", unmapped[i], write_txn.bresp));
+      foreach (read_txn.data[beat])
+        if (read_txn.rresp[beat] != AXI_RESP_DECERR || read_txn.data[beat] != '0)
+          ils_tb_log::error($sformatf("read of 0x%08x beat %0d answered %b with data %0s",
+                                      unmapped[i], beat, read_txn.rresp[beat],
+                                      read_txn.data[beat] == '0 ? "zero" : "not zero"));
+    end
+    env.check_dmem(null);
+
+    // registers
+    env.reg_read(12'h02C, data, AXI_RESP_SLVERR);
+    if (data != 0) ils_tb_log::error("unlisted register read returned data");
+    env.reg_write(12'h200, 32'hFFFF_FFFF, AXI_RESP_SLVERR);
+    env.reg_read(12'hFFC, data, AXI_RESP_SLVERR);
+    env.reg_write(REG_START_PC, 32'h0000_07FF);
+    env.reg_expect(REG_START_PC, 32'h7FF, "START_PC", 32'h7FF);
+  endtask
+endclass
+
+// program memory answers SLVERR while RUNNING or HALTED
+class ils_test_pmem_running extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  task try_pmem(string when);
+    ils_axi_txn write_txn;
+    ils_axi_txn read_txn;
+    write_txn = env.axi.make(1'b1, PMEM_BASE + 1000 * 16, 1, 4, AXI_BURST_INCR, 1);
+    write_txn.data.push_back({TB_AXI_DATA_W / 32 {32'hFFFF_FFFF}});
+    write_txn.strb.push_back(write_txn.beat_lanes(0));
+    read_txn = env.axi.make(1'b0, PMEM_BASE + 16 * code.start_pc, 2, 4, AXI_BURST_INCR, 2);
+    void'(env.axi.post(write_txn));
+    env.axi.wait_done(write_txn);
+    void'(env.axi.post(read_txn));
+    env.axi.wait_done(read_txn);
+    if (write_txn.bresp != AXI_RESP_SLVERR)
+      ils_tb_log::error($sformatf("%s: program memory write answered %b", when, write_txn.bresp));
+    foreach (read_txn.data[beat])
+      if (read_txn.rresp[beat] != AXI_RESP_SLVERR || read_txn.data[beat] != '0)
+        ils_tb_log::error($sformatf("%s: program memory read answered %b", when,
+                                    read_txn.rresp[beat]));
+  endtask
+
+  virtual task body();
+    bit [31:0] words[$];
+    bit [1:0]  resp;
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    emit_long_loop(10, 30);
+    prepare_model(1'b1);
+    run_model();
+    load_all();
+    launch();
+    wait_issued(50);
+    try_pmem("running");
+    env.reg_write(REG_CONTROL, CMD_HALT);
+    wait_state(RUN_HALTED);
+    try_pmem("halted");
+    env.reg_write(REG_CONTROL, CMD_RESUME);
+    finish_run();
+    check_run();
+    env.axi.read_words(PMEM_BASE + 1000 * 16, 4, words, resp);
+    if (resp != AXI_RESP_OKAY || {words[3], words[2], words[1], words[0]} != code.image[1000])
+      ils_tb_log::error("program memory changed by a write while running");
+  endtask
+endclass
+
+// reset in the middle of traffic, then an access in the first cycle
+class ils_test_reset_traffic extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  virtual task body();
+    ils_tb_traffic traffic;
+    ils_axi_txn    write_txn;
+    ils_axi_txn    read_txn;
+    bit [31:0]     data;
+    bit [1:0]      resp;
+    longint        released;
+    counters_t     zero;
+
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    emit_long_loop(10, 30);
+    load_all();
+    launch();
+    traffic = new(env, seed + 5, dmem_byte_address(0, output_base + 128), DMEM_BYTES);
+    fork
+      traffic.run();
+    join_none
+    env.clocks(200 + rng.below(200));
+
+    // reset on a falling edge, away from the rising edge the core uses
+    traffic.stop = 1'b1;
+    @(negedge env.reset_vif.clk);
+    env.reset_vif.rst_n = 1'b0;
+    env.clocks(5);
+    @(negedge env.reset_vif.clk);
+    env.reset_vif.rst_n = 1'b1;
+    released = env.axi.cycle;
+    traffic.finish();
+
+    // accesses presented at once
+    write_txn = env.axi.make(1'b1, 0, 1, $clog2(TB_AXI_BYTES), AXI_BURST_INCR, 3);
+    write_txn.data.push_back({TB_AXI_DATA_W / 32 {32'h1234_5678}});
+    write_txn.strb.push_back('1);
+    env.axi.address_delay_max = 0;
+    env.axi.beat_gap_max      = 0;
+    env.axi.bready_percent    = 100;
+    void'(env.axi.post(write_txn));
+    env.axil.delay_max = 0;
+    env.axil.read(REG_ID, data, resp);
+    if (resp != AXI_RESP_OKAY || data != ID_VALUE)
+      ils_tb_log::error($sformatf("first register read after reset gave 0x%08x (%b)", data, resp));
+    if (write_txn.address_cycle == 0 || write_txn.address_cycle - released > 6)
+      ils_tb_log::error($sformatf("first AXI4 write accepted %0d cycles after reset",
+                                  write_txn.address_cycle - released));
+    if (env.axi.cycle - released > 12)
+      ils_tb_log::error($sformatf("first register read took %0d cycles after reset",
+                                  env.axi.cycle - released));
+    env.axi.wait_done(write_txn);
+    read_txn = env.axi.make(1'b0, 0, 1, $clog2(TB_AXI_BYTES), AXI_BURST_INCR, 4);
+    void'(env.axi.post(read_txn));
+    env.axi.wait_done(read_txn);
+    if (write_txn.bresp != AXI_RESP_OKAY || read_txn.data[0] != write_txn.data[0])
+      ils_tb_log::error("data memory write in the first cycle after reset did not land");
+    env.axi.address_delay_max = 3;
+    env.axi.beat_gap_max      = 2;
+    env.axi.bready_percent    = 70;
+    env.axil.delay_max        = 3;
+
+    // state that reset clears
+    expect_state(RUN_IDLE, "after reset");
+    env.reg_expect(REG_IRQ_STATUS, 0, "IRQ_STATUS after reset");
+    for (int unsigned lane = 0; lane < TB_LANES; lane++)
+      env.reg_expect(REG_FLAGS + 12'(4 * lane), 0, $sformatf("FLAGS %0d after reset", lane));
+    for (int unsigned sem = 0; sem < SEM_N; sem++)
+      env.reg_expect(REG_SEM + 12'(16 * sem), 0, $sformatf("SEM %0d after reset", sem));
+    env.read_counters(zero);
+    if (zero.cycles != 0 || zero.bundles != 0 || zero.compute_ops != 0)
+      ils_tb_log::error($sformatf("counters after reset: %s", env.counters_text(zero)));
+
+    // memories are undefined after reset, so everything is loaded again
+    code = new();
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    emit_load_inputs(4, 0, 1'b0);
+    emit_output_pointer();
+    void'(code.emit(.c0(add(4, 0, 1)), .c1(mul(5, 2, 3))));
+    void'(code.emit(.ls(store_next(4))));
+    void'(code.emit(.ls(store_next(5)), .sc(asm::end_op())));
+    execute();
+    env.check_dmem(model);
+  endtask
+endclass
+
+// ===========================================================================
+// Random programs
+// ===========================================================================
+
+// Generated programs on a random initial state, with AXI4 traffic on the
+// quarter of data memory that the program never touches.
+class ils_test_random extends ils_tb_directed;
+  bit with_traffic;
+
+  function new(string name, bit [63:0] seed, ils_tb_env env, bit with_traffic);
+    super.new(name, seed, env);
+    this.with_traffic = with_traffic;
+  endfunction
+
+  virtual task body();
+    ils_progen_pkg::ils_progen generator;
+    ils_tb_traffic traffic;
+    bit [31:0]     host_low;
+
+    generator                = new(TB_LANES, TB_DMEM_WORDS, seed);
+    generator.start_pc       = rng.below(4) == 0 ? 0 : rng.below(512);
+    generator.body_items     = rng.range(100, 250);
+    generator.hazard_percent = rng.range(20, 90);
+    generator.build();
+    if (generator.start_pc + generator.bundles.size() > PMEM_DEPTH)
+      ils_tb_log::error($sformatf("generated program of %0d bundles does not fit",
+                                  generator.bundles.size()));
+
+    // junk after the program must never issue
+    for (int unsigned pc = 0; pc < PMEM_DEPTH; pc++) code.put(pc, {rng.next64(), rng.next64()});
+    foreach (generator.bundles[i]) code.put(generator.start_pc + i, generator.bundles[i]);
+    code.start_pc = 11'(generator.start_pc);
+
+    env.randomize_dmem_image();
+    foreach (generator.dmem_image[lane, addr32])
+      env.dmem_image[lane][addr32] = generator.dmem_image[lane][addr32];
+    host_low = dmem_byte_address(0, generator.dmem_limit32);
+
+    // Semaphores start high at times but stay 256 below the limit. A post
+    // lands five cycles after issue, so a saturating post followed by a
+    // quick SWAIT ends on a value that the model does not time.
+    prepare_model(1'b1);
+    for (int unsigned sem = 0; sem < SEM_N; sem++) begin
+      int unsigned value;
+      value = rng.below(5) == 0 ? 16'hFE00 + rng.below(256) : rng.below(256);
+      env.reg_write(REG_SEM_ADD + 12'(16 * sem), value);
+      model.sem_host_add(sem, value);
+    end
+    run_model();
+    load_all();
+    launch();
+    if (with_traffic) begin
+      traffic = new(env, seed + 3, host_low, DMEM_BYTES);
+      fork
+        traffic.run();
+      join_none
+    end
+    finish_run();
+    if (with_traffic) begin
+      traffic.finish();
+      ils_tb_log::info($sformatf("host traffic: %0d reads, %0d writes, %0d beats", traffic.reads,
+                                 traffic.writes, traffic.beats));
+    end
+    check_run();
+    env.check_dmem(model, 0, host_low);
+    env.check_dmem(null, host_low, DMEM_BYTES);
+  endtask
+endclass
+
+// ===========================================================================
+// Checker self-test
+// ===========================================================================
+
+// Runs a short program, then corrupts one expected or observed record at a
+// time. Every corruption must make the scoreboard report.
+class ils_test_selfcheck extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  function int unsigned find_write(ils_model_pkg::dst_kind_e kind);
+    foreach (model.writes[i]) if (model.writes[i].kind == kind) return i;
+    ils_tb_log::error($sformatf("program has no write of kind %s", kind.name()));
+    return 0;
+  endfunction
+
+  function bit caught(string what);
+    int unsigned      earlier;
+    ils_tb_scoreboard board;
+    earlier              = ils_tb_log::errors;
+    board                = new_scoreboard();
+    board.category_limit = 0;
+    board.compare_all();
+    if (ils_tb_log::errors == earlier) begin
+      ils_tb_log::error($sformatf("scoreboard missed: %s", what));
+      return 1'b0;
+    end
+    ils_tb_log::errors = earlier;
+    if (earlier == 0) ils_tb_log::first_error = "";
+    return 1'b1;
+  endfunction
+
+  virtual task body();
+    ils_model_pkg::write_rec_t write_saved;
+    ils_model_pkg::store_rec_t store_saved;
+    write_event_t  event_saved;
+    memory_event_t memory_saved;
+    flag_event_t   flag_saved;
+    int unsigned   index;
+
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    emit_load_inputs(4, 0, 1'b0);
+    emit_output_pointer();
+    void'(code.emit(.c0(add(4, 0, 1)), .c1(asm::cop(C_RCP, 5, 2))));
+    void'(code.emit(.c0(asm::cop(C_MUL, 1, 0, 3, .dst_acc(1'b1))),
+                    .c1(asm::cop(C_MUL, 2, 1, 2, .dst_acc(1'b1)))));
+    void'(code.emit(.ls(store_next(4))));
+    void'(code.emit(.ls(store_next(5))));
+    void'(code.emit(.ls(asm::mem(L_ST32, 0, 6, AMODE_POSTIMM, 1)), .sc(asm::end_op())));
+    execute();
+    if (ils_tb_log::errors != 0) return;
+
+    index = 3;
+    model.issues[index].pc ^= 11'h1;
+    void'(caught("issue pc"));
+    model.issues[index].pc ^= 11'h1;
+
+    index = find_write(ils_model_pkg::DST_VREG);
+    model.writes[index].value ^= 64'h1;
+    void'(caught("register value"));
+    model.writes[index].value ^= 64'h1;
+
+    index = find_write(ils_model_pkg::DST_ACC0);
+    model.writes[index].value ^= 64'h8000_0000_0000_0000;
+    void'(caught("slot 0 accumulator value"));
+    model.writes[index].value ^= 64'h8000_0000_0000_0000;
+
+    index = find_write(ils_model_pkg::DST_ACC1);
+    model.writes[index].index ^= 1;
+    void'(caught("slot 1 accumulator index"));
+    model.writes[index].index ^= 1;
+
+    event_saved = ils_monitor_hub::writes[2];
+    ils_monitor_hub::writes.delete(2);
+    void'(caught("lost register write"));
+    ils_monitor_hub::writes.insert(2, event_saved);
+
+    ils_monitor_hub::writes.insert(2, event_saved);
+    void'(caught("duplicated register write"));
+    ils_monitor_hub::writes.delete(2);
+
+    ils_monitor_hub::writes[$].cycle++;
+    void'(caught("register write one cycle late"));
+    ils_monitor_hub::writes[$].cycle--;
+
+    model.stores[1].data ^= model.stores[1].mask[0] ? 64'h10 : 64'h10_0000_0000;
+    void'(caught("store data"));
+    model.stores[1].data ^= model.stores[1].mask[0] ? 64'h10 : 64'h10_0000_0000;
+
+    model.stores[$].mask = ~model.stores[$].mask;
+    void'(caught("store half"));
+    model.stores[$].mask = ~model.stores[$].mask;
+
+    model.stores[0].addr32 += 2;
+    void'(caught("store address"));
+    model.stores[0].addr32 -= 2;
+
+    memory_saved = ils_monitor_hub::stores[0];
+    ils_monitor_hub::stores.delete(0);
+    void'(caught("lost store"));
+    ils_monitor_hub::stores.insert(0, memory_saved);
+
+    model.flag_contrib[0].flags ^= 5'h1;
+    void'(caught("flag contribution"));
+    model.flag_contrib[0].flags ^= 5'h1;
+
+    flag_saved = ils_monitor_hub::flags[$];
+    ils_monitor_hub::flags.delete(ils_monitor_hub::flags.size() - 1);
+    void'(caught("lost flag contribution"));
+    ils_monitor_hub::flags.push_back(flag_saved);
+
+    ils_monitor_hub::flags[0].cycle -= 2;
+    void'(caught("flag contribution two cycles early"));
+    ils_monitor_hub::flags[0].cycle += 2;
+
+    // restored records compare clean again
+    scoreboard = new_scoreboard();
+    scoreboard.compare_all();
+  endtask
+endclass
+
+// ===========================================================================
+// Test table
+// ===========================================================================
+
+`define ILS_TB_CASE(test_name, class_name) \
+  test_name: begin \
+    class_name test; \
+    test = new(name, seed, env); \
+    return test; \
+  end
+
+function automatic ils_tb_test create_test(string name, bit [63:0] seed, ils_tb_env env);
+  case (name)
+    `ILS_TB_CASE("smoke", ils_test_smoke)
+    `ILS_TB_CASE("selfcheck", ils_test_selfcheck)
+    `ILS_TB_CASE("loop_counts", ils_test_loop_counts)
+    `ILS_TB_CASE("loop_stall", ils_test_loop_stall)
+    `ILS_TB_CASE("loop_pointer", ils_test_loop_pointer)
+    `ILS_TB_CASE("nested_loops", ils_test_nested_loops)
+    `ILS_TB_CASE("zero_inner", ils_test_zero_inner)
+    `ILS_TB_CASE("register_count", ils_test_register_count)
+    `ILS_TB_CASE("modulo", ils_test_modulo)
+    `ILS_TB_CASE("lane_offset", ils_test_lane_offset)
+    `ILS_TB_CASE("fp_specials", ils_test_fp_specials)
+    `ILS_TB_CASE("f16_overflow", ils_test_f16_overflow)
+    `ILS_TB_CASE("stalled_end", ils_test_stalled_end)
+    `ILS_TB_CASE("end_last", ils_test_end_last)
+    `ILS_TB_CASE("faults", ils_test_faults)
+    `ILS_TB_CASE("halt_step", ils_test_halt_step)
+    `ILS_TB_CASE("halt_abort", ils_test_halt_abort)
+    `ILS_TB_CASE("breakpoint", ils_test_breakpoint)
+    `ILS_TB_CASE("semaphore_host", ils_test_semaphore_host)
+    `ILS_TB_CASE("start_ignored", ils_test_start_ignored)
+    `ILS_TB_CASE("axi_contention", ils_test_axi_contention)
+    `ILS_TB_CASE("rready_low", ils_test_rready_low)
+    `ILS_TB_CASE("axi_strobes", ils_test_axi_strobes)
+    `ILS_TB_CASE("pmem_strobes", ils_test_pmem_strobes)
+    `ILS_TB_CASE("axi_decerr", ils_test_axi_decerr)
+    `ILS_TB_CASE("pmem_running", ils_test_pmem_running)
+    `ILS_TB_CASE("reset_traffic", ils_test_reset_traffic)
+    "loop_end_last": begin
+      ils_test_loop_end_last test;
+      test = new(name, seed, env, 1'b1);
+      return test;
+    end
+    "random": begin
+      ils_test_random test;
+      test = new(name, seed, env, 1'b1);
+      return test;
+    end
+    "random_quiet": begin
+      ils_test_random test;
+      test = new(name, seed, env, 1'b0);
+      return test;
+    end
+    "fetch_end": begin
+      ils_test_loop_end_last test;
+      test = new(name, seed, env, 1'b0);
+      return test;
+    end
+    default: return null;
+  endcase
+endfunction
+
+`undef ILS_TB_CASE
+
+task automatic run_test(string name, bit [63:0] seed, ils_tb_env env);
+  ils_tb_test test;
+  bit finished;
+  ils_tb_log::clear();
+  ils_monitor_hub::cycle = 0;
+  ils_monitor_hub::armed = 1'b0;
+  ils_monitor_hub::clear();
+  finished = 1'b0;
+  test     = create_test(name, seed, env);
+  if (test == null) begin
+    $display("FAIL %s seed %0d: no such test", name, seed);
+    return;
+  end
+  env.start_agents();
+  fork
+    begin
+      test.prologue();
+      test.body();
+      finished = 1'b1;
+    end
+    begin
+      repeat (test.watchdog_cycles) @(posedge env.axi_vif.clk);
+    end
+  join_any
+  if (!finished)
+    ils_tb_log::error($sformatf("watchdog: test still running after %0d cycles",
+                                test.watchdog_cycles));
+  if (ils_tb_log::errors == 0) $display("PASS %s seed %0d", name, seed);
+  else $display("FAIL %s seed %0d: %0d errors, first: %s", name, seed, ils_tb_log::errors,
+                ils_tb_log::first_error);
+endtask

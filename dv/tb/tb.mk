@@ -1,0 +1,80 @@
+# =============================================================================
+# tb.mk : Top-level testbench builds and test lists
+# =============================================================================
+
+TB_DIR      := dv/tb
+TB_RTL_F    ?= rtl/ils_vdsp.f
+TB_CHECK_F  ?= rtl/ils_vdsp_checkers.f
+TB_JOBS     ?= $(shell nproc)
+TB_TIMEOUT  ?= 1800
+
+TB_SOURCES := \
+  dv/model/ils_model_pkg.sv \
+  dv/model/ils_encoder_pkg.sv \
+  dv/model/ils_progen_pkg.sv \
+  $(TB_DIR)/ils_tb_reset_if.sv \
+  $(TB_DIR)/ils_axi_if.sv \
+  $(TB_DIR)/ils_axil_if.sv \
+  $(TB_DIR)/ils_tb_pkg.sv \
+  $(TB_DIR)/ils_tb_monitor.sv \
+  $(TB_DIR)/ils_tb_top.sv
+
+TB_HEADERS := $(wildcard $(TB_DIR)/*.svh)
+TB_RTL     := $(filter %.sv,$(shell cat $(TB_RTL_F) $(TB_CHECK_F) 2>/dev/null))
+
+TB_DEFINES_small := +define+ILS_TB_LANES=4 +define+ILS_TB_DMEM_WORDS=256 \
+                    +define+ILS_TB_AXI_DATA_W=128 +define+ILS_TB_DMEM_MACRO=0
+TB_DEFINES_large := +define+ILS_TB_LANES=16 +define+ILS_TB_DMEM_WORDS=1024 \
+                    +define+ILS_TB_AXI_DATA_W=512 +define+ILS_TB_DMEM_MACRO=1
+
+TB_VFLAGS := \
+  --binary --timing --assert -j 0 \
+  --top-module ils_tb_top \
+  --timescale 1ns/1ps \
+  --x-assign unique --x-initial unique \
+  -Wno-fatal -Wno-lint -Wno-style \
+  -I$(TB_DIR) \
+  -CFLAGS -O1
+
+# =============================================================================
+# Test lists (test:seed)
+# =============================================================================
+
+TB_DIRECTED := \
+  smoke selfcheck loop_counts loop_end_last fetch_end loop_stall loop_pointer nested_loops \
+  register_count zero_inner modulo lane_offset fp_specials f16_overflow stalled_end end_last \
+  faults halt_step halt_abort breakpoint start_ignored semaphore_host axi_contention \
+  rready_low axi_strobes pmem_strobes axi_decerr pmem_running reset_traffic
+
+TB_TESTS_small := \
+  $(addsuffix :1,$(TB_DIRECTED)) \
+  $(addprefix random:,1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16) \
+  $(addprefix random_quiet:,101 102 103 104) \
+  $(addprefix axi_strobes:,2 3) \
+  $(addprefix reset_traffic:,2 3)
+
+TB_TESTS_large := \
+  smoke:1 selfcheck:1 nested_loops:1 register_count:1 faults:1 halt_abort:1 axi_contention:1 \
+  rready_low:1 axi_strobes:1 axi_decerr:1 reset_traffic:1 \
+  $(addprefix random:,1 2 3 4) \
+  random_quiet:101
+
+# =============================================================================
+# Builds
+# =============================================================================
+
+.PHONY: test-top-small test-top-large
+
+# The RTL checkers bind themselves, so their list goes in with the design.
+$(BUILD)/top_%/Vils_tb_top: $(TB_RTL_F) $(TB_CHECK_F) $(TB_RTL) $(TB_SOURCES) $(TB_HEADERS) \
+                            $(TB_DIR)/tb.mk
+	@mkdir -p $(BUILD)/top_$*
+	MAKEFLAGS= $(VERILATOR) $(TB_VFLAGS) $(TB_DEFINES_$*) -f $(TB_RTL_F) -f $(TB_CHECK_F) \
+	  $(TB_SOURCES) \
+	  -Mdir $(BUILD)/top_$*/obj -o ../Vils_tb_top > $(BUILD)/top_$*/build.log 2>&1 || \
+	  { tail -40 $(BUILD)/top_$*/build.log; exit 1; }
+
+test-top-small test-top-large: test-top-%:
+	@$(MAKE) --no-print-directory $(BUILD)/top_$*/Vils_tb_top || \
+	  { echo "FAIL build top_$*"; echo "0 passed, 1 failed"; exit 1; }
+	@bash $(TB_DIR)/ils_tb_run.sh $(BUILD)/top_$* $(TB_JOBS) $(TB_TIMEOUT) $(TB_TESTS_$*)
