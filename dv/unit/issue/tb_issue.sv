@@ -1735,6 +1735,23 @@ module tb_issue;
     end_test();
   endtask
 
+  task automatic test_start_clears_offset();
+    int load;
+    begin_test("start_clears_lane_offset");
+    void'(add(sc_lofs(5), 0, 0, 0));
+    void'(add_end());
+    at(12, EV_FLUSH);
+    at(13, EV_START);
+    load = add_item(entry(0, bundle(0, ls_mem(LD64, 2, 1, 0, 1, 0), 0, 0)), FAULT_NONE, 1);
+    void'(add_item(entry(1, bundle(0, ls_mem(LD64, 3, 1, 0, 0, 0), 0, 0)), FAULT_NONE, 1));
+    at(15, EV_PUSH_SECOND);
+    run();
+    require_seen(load);
+    expect_that(!seen_dist[load].ls.lofs_fwd, "lane offset forwarded after start");
+    expect_gap(load, load + 1, 1);
+    end_test();
+  endtask
+
   task automatic test_loop_count();
     fetch_entry_t fetched;
     begin_test("register_loop_count");
@@ -1801,6 +1818,7 @@ module tb_issue;
     check_bundle("alu_func_c", sc_alu(1, 2, 3, 'hC), 0, 0, 0, 1);
     check_bundle("alu_unused", sc_alu(1, 2, 3, 0) | (1 << 4), 0, 0, 0, 1);
     check_bundle("movi_unused", sc_movi(1, 0) | (1 << 16), 0, 0, 0, 1);
+    check_bundle("addi_unused", sc_addi(1, 2, 0) | (1 << 15), 0, 0, 0, 1);
     check_bundle("movhi_unused", sc_movhi(1, 0) | (1 << 22), 0, 0, 0, 1);
     check_bundle("seta_bit20", sc_seta(1, 0, 0) | (1 << 20), 0, 0, 0, 1);
     check_bundle("seta_reg_imm", sc_seta_reg(1, 0, 2) | 1, 0, 0, 0, 1);
@@ -2136,6 +2154,7 @@ module tb_issue;
     test_fetch_faults();
     test_flush();
     test_start_clears();
+    test_start_clears_offset();
     test_loop_count();
     test_enable();
     test_legality();
