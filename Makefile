@@ -77,9 +77,10 @@ include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/model/unit.mk)
 include $(wildcard dv/tb/tb.mk)
 include $(wildcard dv/tb/kernel.mk)
+include $(wildcard dv/tb/stream.mk)
 include $(wildcard dv/mutants/mutants.mk)
 
-TESTS := test-model test-kernel-model test-cmac test-sfu test-permute test-axi test-fetch \
+TESTS := test-model test-kernel-model test-stream-model test-cmac test-sfu test-permute test-axi test-fetch \
          test-issue test-top-small test-top-large
 TEST_JOBS ?= 3
 
