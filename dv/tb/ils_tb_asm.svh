@@ -1,7 +1,9 @@
 // =============================================================================
-// ils_tb_asm.svh : Slot encoders and program image for directed tests
+// ils_tb_asm.svh : Slot encoder calls and program image
 // =============================================================================
 
+// Encodings come from ils_encoder_pkg and never from the ils_pkg structs,
+// because the RTL decode uses those structs and a wrong field would pass.
 class ils_tb_asm;
 
   // ---------------------------------------------------------------------------
@@ -10,127 +12,57 @@ class ils_tb_asm;
 
   static function bit [31:0] alu(int unsigned rd, int unsigned rs1, int unsigned rs2,
                                  alu_func_e func);
-    s_alu_t slot;
-    slot      = '0;
-    slot.op   = S_ALU;
-    slot.rd   = SREG_W'(rd);
-    slot.rs1  = SREG_W'(rs1);
-    slot.rs2  = SREG_W'(rs2);
-    slot.func = func;
-    return slot;
+    return ils_encoder_pkg::enc_alu(rd, rs1, rs2, 32'(func));
   endfunction
 
   static function bit [31:0] addi(int unsigned rd, int unsigned rs1, int imm);
-    s_addi_t slot;
-    slot     = '0;
-    slot.op  = S_ADDI;
-    slot.rd  = SREG_W'(rd);
-    slot.rs1 = SREG_W'(rs1);
-    slot.imm = 15'(imm);
-    return slot;
+    return ils_encoder_pkg::enc_addi(rd, rs1, imm);
   endfunction
 
   static function bit [31:0] movi(int unsigned rd, int imm);
-    s_movi_t slot;
-    slot     = '0;
-    slot.op  = S_MOVI;
-    slot.rd  = SREG_W'(rd);
-    slot.imm = 16'(imm);
-    return slot;
+    return ils_encoder_pkg::enc_movi(rd, imm);
   endfunction
 
   static function bit [31:0] movhi(int unsigned rd, int unsigned imm);
-    s_movi_t slot;
-    slot     = '0;
-    slot.op  = S_MOVHI;
-    slot.rd  = SREG_W'(rd);
-    slot.imm = 16'(imm);
-    return slot;
+    return ils_encoder_pkg::enc_movhi(rd, imm);
   endfunction
 
   static function bit [31:0] seta(int unsigned ar, afield_e field, int unsigned value);
-    s_seta_t slot;
-    slot       = '0;
-    slot.op    = S_SETA;
-    slot.ar    = AREG_W'(ar);
-    slot.field = field;
-    slot.imm   = 16'(value);
-    return slot;
+    return ils_encoder_pkg::enc_seta(ar, 32'(field), 1'b0, 0, value);
   endfunction
 
   static function bit [31:0] seta_sreg(int unsigned ar, afield_e field, int unsigned rs);
-    s_seta_t slot;
-    slot           = '0;
-    slot.op        = S_SETA;
-    slot.ar        = AREG_W'(ar);
-    slot.field     = field;
-    slot.from_sreg = 1'b1;
-    slot.rs        = SREG_W'(rs);
-    return slot;
+    return ils_encoder_pkg::enc_seta(ar, 32'(field), 1'b1, rs, 0);
   endfunction
 
   static function bit [31:0] loop(int unsigned end_pc, int unsigned count,
                                   bit advance = 1'b0, int unsigned ar = 0);
-    s_loop_t slot;
-    slot        = '0;
-    slot.op     = S_LOOP;
-    slot.end_pc = PC_W'(end_pc);
-    slot.count  = 10'(count);
-    slot.ar_en  = advance;
-    slot.ar     = AREG_W'(ar);
-    return slot;
+    return ils_encoder_pkg::enc_loop(end_pc, 1'b0, count, advance, ar);
   endfunction
 
   static function bit [31:0] loop_sreg(int unsigned end_pc, int unsigned rs,
                                        bit advance = 1'b0, int unsigned ar = 0);
-    s_loop_t slot;
-    slot            = '0;
-    slot.op         = S_LOOP;
-    slot.end_pc     = PC_W'(end_pc);
-    slot.count_sreg = 1'b1;
-    slot.count      = 10'(rs & 4'hF);
-    slot.ar_en      = advance;
-    slot.ar         = AREG_W'(ar);
-    return slot;
+    return ils_encoder_pkg::enc_loop(end_pc, 1'b1, rs & 'hF, advance, ar);
   endfunction
 
   static function bit [31:0] swait(int unsigned sem, int unsigned count);
-    s_sem_t slot;
-    slot       = '0;
-    slot.op    = S_SWAIT;
-    slot.sem   = SEM_IDX_W'(sem);
-    slot.count = 8'(count);
-    return slot;
+    return ils_encoder_pkg::enc_swait(sem, count);
   endfunction
 
   static function bit [31:0] spost(int unsigned sem, int unsigned count);
-    s_sem_t slot;
-    slot       = '0;
-    slot.op    = S_SPOST;
-    slot.sem   = SEM_IDX_W'(sem);
-    slot.count = 8'(count);
-    return slot;
+    return ils_encoder_pkg::enc_spost(sem, count);
   endfunction
 
   static function bit [31:0] end_op();
-    return {S_END, 27'd0};
+    return ils_encoder_pkg::enc_end();
   endfunction
 
   static function bit [31:0] lofs(int unsigned value);
-    s_seta_t slot;
-    slot     = '0;
-    slot.op  = S_LOFS;
-    slot.imm = 16'(value);
-    return slot;
+    return ils_encoder_pkg::enc_lofs(1'b0, 0, value);
   endfunction
 
   static function bit [31:0] lofs_sreg(int unsigned rs);
-    s_seta_t slot;
-    slot           = '0;
-    slot.op        = S_LOFS;
-    slot.from_sreg = 1'b1;
-    slot.rs        = SREG_W'(rs);
-    return slot;
+    return ils_encoder_pkg::enc_lofs(1'b1, rs, 0);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -139,42 +71,19 @@ class ils_tb_asm;
 
   static function bit [31:0] mem(lop_e op, int unsigned vreg, int unsigned ar, amode_e mode,
                                  int imm = 0, bit lane_offset = 1'b0);
-    l_mem_t slot;
-    slot         = '0;
-    slot.op      = op;
-    slot.vreg    = VREG_W'(vreg);
-    slot.ar      = AREG_W'(ar);
-    slot.mode    = mode;
-    slot.lofs_en = lane_offset;
-    slot.imm     = 15'(imm);
-    return slot;
+    return ils_encoder_pkg::enc_mem(op, vreg, ar, 32'(mode), lane_offset, imm);
   endfunction
 
   static function bit [31:0] vmov(int unsigned vd, int unsigned vs);
-    l_move_t slot;
-    slot    = '0;
-    slot.op = L_VMOV;
-    slot.vd = VREG_W'(vd);
-    slot.vs = VREG_W'(vs);
-    return slot;
+    return ils_encoder_pkg::enc_vmov(vd, vs);
   endfunction
 
   static function bit [31:0] splat(int unsigned vd, int unsigned rs_hi, int unsigned rs_lo);
-    l_splat_t slot;
-    slot       = '0;
-    slot.op    = L_SPLAT;
-    slot.vd    = VREG_W'(vd);
-    slot.rs_hi = SREG_W'(rs_hi);
-    slot.rs_lo = SREG_W'(rs_lo);
-    return slot;
+    return ils_encoder_pkg::enc_splat(vd, rs_hi, rs_lo);
   endfunction
 
   static function bit [31:0] lofsv(int unsigned vs);
-    l_move_t slot;
-    slot    = '0;
-    slot.op = L_LOFSV;
-    slot.vs = VREG_W'(vs);
-    return slot;
+    return ils_encoder_pkg::enc_lofsv(vs);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -185,27 +94,13 @@ class ils_tb_asm;
                                  bit fmt = 1'b0, bit dst_acc = 1'b0, bit a_acc = 1'b0,
                                  bit acc_en = 1'b0, int unsigned acc = 0, bit conj_a = 1'b0,
                                  bit conj_c = 1'b0, bit neg = 1'b0, int unsigned sub = 0);
-    c_slot_t slot;
-    slot         = '0;
-    slot.op      = op;
-    slot.fmt     = fmt;
-    slot.dst_acc = dst_acc;
-    slot.dst     = VREG_W'(dst);
-    slot.a_acc   = a_acc;
-    slot.a       = VREG_W'(a);
-    slot.c       = VREG_W'(c);
-    slot.acc_en  = acc_en;
-    slot.acc     = ACC_W'(acc);
-    slot.conj_a  = conj_a;
-    slot.conj_c  = conj_c;
-    slot.neg     = neg;
-    slot.sub     = 3'(sub);
-    return slot;
+    return ils_encoder_pkg::enc_cop(op, fmt, dst_acc, dst, a_acc, a, c, acc_en, acc, conj_a,
+                                    conj_c, neg, sub);
   endfunction
 
   static function bit [127:0] bundle(bit [31:0] sc = '0, bit [31:0] ls = '0, bit [31:0] c0 = '0,
                                      bit [31:0] c1 = '0);
-    return {c1, c0, ls, sc};
+    return ils_encoder_pkg::enc_bundle(sc, ls, c0, c1);
   endfunction
 
 endclass

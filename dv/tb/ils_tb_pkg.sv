@@ -38,6 +38,7 @@ package ils_tb_pkg;
   `include "ils_tb_test.svh"
   `include "ils_tb_traffic.svh"
   `include "ils_tb_directed.svh"
+  `include "ils_tb_kernel.svh"
   `include "ils_tb_tests.svh"
 
 endpackage

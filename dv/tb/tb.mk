@@ -7,11 +7,16 @@ TB_RTL_F    ?= rtl/ils_vdsp.f
 TB_CHECK_F  ?= rtl/ils_vdsp_checkers.f
 TB_JOBS     ?= $(shell nproc)
 TB_TIMEOUT  ?= 1800
+PYTHON      ?= python3
+
+TB_KERNEL_CASES := dv/tests/cases/mmse_gram_1024.txt
+TB_KERNEL_CHECK := dv/scripts/check_mmse.py
 
 TB_SOURCES := \
   dv/model/ils_model_pkg.sv \
   dv/model/ils_encoder_pkg.sv \
   dv/model/ils_progen_pkg.sv \
+  $(TB_DIR)/ils_kernel_pkg.sv \
   $(TB_DIR)/ils_tb_reset_if.sv \
   $(TB_DIR)/ils_axi_if.sv \
   $(TB_DIR)/ils_axil_if.sv \
@@ -46,7 +51,9 @@ TB_DIRECTED := \
   faults halt_step halt_abort breakpoint start_ignored semaphore_host axi_contention \
   rready_low axi_strobes pmem_strobes axi_decerr pmem_running reset_traffic
 
+# The kernel run is the longest, so it goes first.
 TB_TESTS_small := \
+  kernel:1 \
   $(addsuffix :1,$(TB_DIRECTED)) \
   $(addprefix random:,1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16) \
   $(addprefix random_quiet:,101 102 103 104) \
@@ -54,6 +61,7 @@ TB_TESTS_small := \
   $(addprefix reset_traffic:,2 3)
 
 TB_TESTS_large := \
+  kernel:1 \
   smoke:1 selfcheck:1 nested_loops:1 register_count:1 faults:1 halt_abort:1 axi_contention:1 \
   rready_low:1 axi_strobes:1 axi_decerr:1 reset_traffic:1 \
   $(addprefix random:,1 2 3 4) \
@@ -77,4 +85,6 @@ $(BUILD)/top_%/Vils_tb_top: $(TB_RTL_F) $(TB_CHECK_F) $(TB_RTL) $(TB_SOURCES) $(
 test-top-small test-top-large: test-top-%:
 	@$(MAKE) --no-print-directory $(BUILD)/top_$*/Vils_tb_top || \
 	  { echo "FAIL build top_$*"; echo "0 passed, 1 failed"; exit 1; }
-	@bash $(TB_DIR)/ils_tb_run.sh $(BUILD)/top_$* $(TB_JOBS) $(TB_TIMEOUT) $(TB_TESTS_$*)
+	@TB_TARGET=$@ TB_PYTHON="$(PYTHON)" TB_KERNEL_CASES=$(TB_KERNEL_CASES) \
+	  TB_KERNEL_CHECK=$(TB_KERNEL_CHECK) \
+	  bash $(TB_DIR)/ils_tb_run.sh $(BUILD)/top_$* $(TB_JOBS) $(TB_TIMEOUT) $(TB_TESTS_$*)
