@@ -104,3 +104,14 @@ test:
 	done; \
 	echo "targets: $$pass passed, $$fail failed"; \
 	test $$fail -eq 0
+
+# =============================================================================
+# Formatting
+# =============================================================================
+
+# The seed table is left as its generator writes it.
+FORMAT_FILES := $(filter-out rtl/ils_sfu_seed.sv,$(wildcard rtl/*.sv dv/*/*.sv dv/*/*.svh dv/unit/*/*.sv dv/unit/*/*.svh))
+
+.PHONY: format
+format:
+	verible-verilog-format --flagfile=verible.flags --inplace $(FORMAT_FILES)
