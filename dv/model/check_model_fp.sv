@@ -10,19 +10,19 @@ module check_model_fp;
   // Vector kinds, as written by gen_model_vectors.py
   // ===========================================================================
 
-  localparam int KIND_F32_FMA  = 0;
-  localparam int KIND_F16_FMA  = 1;
-  localparam int KIND_F32_ADD  = 2;
-  localparam int KIND_F16_ADD  = 3;
-  localparam int KIND_Q2F32    = 4;
-  localparam int KIND_Q2F16    = 5;
+  localparam int KIND_F32_FMA = 0;
+  localparam int KIND_F16_FMA = 1;
+  localparam int KIND_F32_ADD = 2;
+  localparam int KIND_F16_ADD = 3;
+  localparam int KIND_Q2F32 = 4;
+  localparam int KIND_Q2F16 = 5;
   localparam int KIND_F32_TO_Q = 6;
   localparam int KIND_F16_TO_Q = 7;
-  localparam int KIND_F32_RCP  = 8;
-  localparam int KIND_F16_RCP  = 9;
-  localparam int KIND_F32_RSQ  = 10;
-  localparam int KIND_F16_RSQ  = 11;
-  localparam int KINDS         = 12;
+  localparam int KIND_F32_RCP = 8;
+  localparam int KIND_F16_RCP = 9;
+  localparam int KIND_F32_RSQ = 10;
+  localparam int KIND_F16_RSQ = 11;
+  localparam int KINDS = 12;
 
   localparam int REPORT_LIMIT = 20;
 
@@ -45,7 +45,7 @@ module check_model_fp;
   function automatic void run_vector(int kind, bit [31:0] a, bit [31:0] b, bit [31:0] c,
                                      bit [31:0] expected, bit [4:0] expected_flags);
     bit [31:0] result;
-    bit [4:0]  flags;
+    bit [ 4:0] flags;
 
     case (kind)
       KIND_F32_FMA:  result = f32_fma(a, b, c, flags);
@@ -65,9 +65,17 @@ module check_model_fp;
         return;
       end
     endcase
-    check(result == expected && flags == expected_flags,
-          $sformatf("kind %0d a %h b %h c %h: got %h flags %b, expected %h flags %b", kind, a, b, c, result,
-                    flags, expected, expected_flags));
+    check(result == expected && flags == expected_flags, $sformatf(
+          "kind %0d a %h b %h c %h: got %h flags %b, expected %h flags %b",
+          kind,
+          a,
+          b,
+          c,
+          result,
+          flags,
+          expected,
+          expected_flags
+          ));
   endfunction
 
   // ===========================================================================
@@ -77,8 +85,8 @@ module check_model_fp;
   function automatic void check_tables();
     longint      sum_c0 = 0;
     longint      sum_c1 = 0;
-    int unsigned c0[3][128];
-    int unsigned c1[3][128];
+    int unsigned c0         [3][128];
+    int unsigned c1         [3][128];
     for (int seed = 0; seed < 3; seed++) begin
       for (int j = 0; j < 128; j++) begin
         sfu_seed(seed, j, c0[seed][j], c1[seed][j]);
@@ -86,10 +94,14 @@ module check_model_fp;
         sum_c1 += longint'(c1[seed][j]);
       end
     end
-    check(sum_c0 == 283369683 && sum_c1 == 4194303, $sformatf("seed table sums %0d %0d", sum_c0, sum_c1));
-    check(c0[0][0] == 1048568 && c1[0][0] == 32514 && c0[0][127] == 526343 && c1[0][127] == 8224, "seed table T0 ends");
-    check(c0[1][0] == 1048573 && c1[1][0] == 16289 && c0[1][127] == 742907 && c1[1][127] == 5810, "seed table T1 ends");
-    check(c0[2][0] == 741453 && c1[2][0] == 11518 && c0[2][127] == 525315 && c1[2][127] == 4108, "seed table T2 ends");
+    check(sum_c0 == 283369683 && sum_c1 == 4194303, $sformatf(
+          "seed table sums %0d %0d", sum_c0, sum_c1));
+    check(c0[0][0] == 1048568 && c1[0][0] == 32514 && c0[0][127] == 526343 && c1[0][127] == 8224,
+          "seed table T0 ends");
+    check(c0[1][0] == 1048573 && c1[1][0] == 16289 && c0[1][127] == 742907 && c1[1][127] == 5810,
+          "seed table T1 ends");
+    check(c0[2][0] == 741453 && c1[2][0] == 11518 && c0[2][127] == 525315 && c1[2][127] == 4108,
+          "seed table T2 ends");
   endfunction
 
   // ===========================================================================
@@ -97,13 +109,13 @@ module check_model_fp;
   // ===========================================================================
 
   initial begin
-    string       path;
-    int          fd;
-    int          fields;
-    int          kind;
-    bit [31:0]   a, b, c, expected;
-    bit [4:0]    expected_flags;
-    int unsigned per_kind[KINDS];
+    string path;
+    int    fd;
+    int    fields;
+    int    kind;
+    bit [31:0] a, b, c, expected;
+    bit          [4:0] expected_flags;
+    int unsigned       per_kind       [KINDS];
 
     passed = 0;
     failed = 0;
@@ -116,7 +128,9 @@ module check_model_fp;
       if (fd == 0) begin
         check(1'b0, $sformatf("cannot open %s", path));
       end else begin
-        while (!$feof(fd)) begin
+        while (!$feof(
+          fd
+        )) begin
           fields = $fscanf(fd, "%h %h %h %h %h %h\n", kind, a, b, c, expected, expected_flags);
           if (fields == 6) begin
             if (kind >= 0 && kind < KINDS) per_kind[kind]++;

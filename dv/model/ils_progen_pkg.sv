@@ -38,22 +38,22 @@ package ils_progen_pkg;
 
     int unsigned lanes;
     int unsigned dmem_words;
-    int unsigned dmem_limit32;              // lane addresses at or above are never accessed
-    int unsigned start_pc         = 0;
-    int unsigned body_items       = 150;
-    int unsigned max_multiplicity = 12;     // product of the counts of nested loops
-    bit          allow_sfu        = 1'b1;
-    bit          allow_perm       = 1'b1;
-    bit          allow_loops      = 1'b1;
-    bit          allow_semaphore  = 1'b1;
-    int unsigned hazard_percent   = 60;     // sources taken from recent destinations
+    int unsigned dmem_limit32;  // lane addresses at or above are never accessed
+    int unsigned start_pc = 0;
+    int unsigned body_items = 150;
+    int unsigned max_multiplicity = 12;  // product of the counts of nested loops
+    bit allow_sfu = 1'b1;
+    bit allow_perm = 1'b1;
+    bit allow_loops = 1'b1;
+    bit allow_semaphore = 1'b1;
+    int unsigned hazard_percent = 60;  // sources taken from recent destinations
 
     // =========================================================================
     // Results
     // =========================================================================
 
-    bit [127:0]  bundles[$];
-    bit [31:0]   dmem_image[][];     // [lane][addr32], addresses below dmem_limit32
+    bit [127:0] bundles[$];
+    bit [31:0] dmem_image[][];  // [lane][addr32], addresses below dmem_limit32
     int unsigned prologue_length;
 
     // =========================================================================
@@ -61,19 +61,19 @@ package ils_progen_pkg;
     // =========================================================================
 
     local longint unsigned rng_state;
-    local ring_t           rings[8];
-    local int unsigned     table_base;   // lane-offset table rows, 64-bit words
-    local int unsigned     max_offset;
-    local int unsigned     recent_vreg[$];
-    local int unsigned     recent_acc[2][$];
-    local open_loop_t      open_loops[$];
-    local loop_advance_t   advances[$];
+    local ring_t rings[8];
+    local int unsigned table_base;  // lane-offset table rows, 64-bit words
+    local int unsigned max_offset;
+    local int unsigned recent_vreg[$];
+    local int unsigned recent_acc[2][$];
+    local open_loop_t open_loops[$];
+    local loop_advance_t advances[$];
 
-    localparam int unsigned RING_REGS    = 6;  // a0 to a5 keep a ring
-    localparam int unsigned FREE_AREG    = 6;  // no ring, pointer set before each use
-    localparam int unsigned TABLE_AREG   = 7;
-    localparam int unsigned OFFSET_VREG  = 31; // holds lane offsets, loaded only from the table
-    localparam int unsigned TABLE_ROWS   = 4;
+    localparam int unsigned RING_REGS = 6;  // a0 to a5 keep a ring
+    localparam int unsigned FREE_AREG = 6;  // no ring, pointer set before each use
+    localparam int unsigned TABLE_AREG = 7;
+    localparam int unsigned OFFSET_VREG = 31;  // holds lane offsets, loaded only from the table
+    localparam int unsigned TABLE_ROWS = 4;
     localparam int unsigned RECENT_DEPTH = 6;
 
     function new(int unsigned lanes, int unsigned dmem_words, longint unsigned seed);
@@ -90,9 +90,9 @@ package ils_progen_pkg;
     function longint unsigned next64();
       longint unsigned z;
       rng_state = rng_state + 64'h9E37_79B9_7F4A_7C15;
-      z = rng_state;
-      z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
-      z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+      z         = rng_state;
+      z         = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+      z         = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
       return z ^ (z >> 31);
     endfunction
 
@@ -114,9 +114,27 @@ package ils_progen_pkg;
     // =========================================================================
 
     function bit [15:0] half_value();
-      bit [15:0] pool[16] = '{16'h0000, 16'h8000, 16'h3C00, 16'hBC00, 16'h7BFF, 16'hFBFF, 16'h0001, 16'h03FF,
-                              16'h0400, 16'h7C00, 16'hFC00, 16'h7E00, 16'h7C01, 16'h2000, 16'h5BFF, 16'h3555};
-      case (below(4))
+      bit [15:0] pool[16] = '{
+        16'h0000,
+        16'h8000,
+        16'h3C00,
+        16'hBC00,
+        16'h7BFF,
+        16'hFBFF,
+        16'h0001,
+        16'h03FF,
+        16'h0400,
+        16'h7C00,
+        16'hFC00,
+        16'h7E00,
+        16'h7C01,
+        16'h2000,
+        16'h5BFF,
+        16'h3555
+      };
+      case (below(
+        4
+      ))
         0:       return pool[below(16)];
         1:       return 16'(next64());
         default: return {1'(below(2)), 5'(range(12, 17)), 10'(next64())};
@@ -124,11 +142,27 @@ package ils_progen_pkg;
     endfunction
 
     function bit [31:0] single_value();
-      bit [31:0] pool[16] = '{32'h0000_0000, 32'h8000_0000, 32'h3F80_0000, 32'hBF80_0000, 32'h7F7F_FFFF,
-                              32'h7E00_0000, 32'h0080_0000, 32'h0000_0001, 32'h007F_FFFF, 32'h1F80_0000,
-                              32'h7F80_0000, 32'hFF80_0000, 32'h7FC0_0000, 32'h7F80_0001, 32'h3EAA_AAAB,
-                              32'h4049_0FDB};
-      case (below(4))
+      bit [31:0] pool[16] = '{
+        32'h0000_0000,
+        32'h8000_0000,
+        32'h3F80_0000,
+        32'hBF80_0000,
+        32'h7F7F_FFFF,
+        32'h7E00_0000,
+        32'h0080_0000,
+        32'h0000_0001,
+        32'h007F_FFFF,
+        32'h1F80_0000,
+        32'h7F80_0000,
+        32'hFF80_0000,
+        32'h7FC0_0000,
+        32'h7F80_0001,
+        32'h3EAA_AAAB,
+        32'h4049_0FDB
+      };
+      case (below(
+        4
+      ))
         0:       return pool[below(16)];
         1:       return 32'(next64());
         default: return {1'(below(2)), 8'(range(120, 134)), 23'(next64())};
@@ -154,7 +188,8 @@ package ils_progen_pkg;
     endfunction
 
     function int unsigned source_vreg();
-      if (recent_vreg.size() > 0 && chance(hazard_percent)) return recent_vreg[below(recent_vreg.size())];
+      if (recent_vreg.size() > 0 && chance(hazard_percent))
+        return recent_vreg[below(recent_vreg.size())];
       return below(32);
     endfunction
 
@@ -190,10 +225,11 @@ package ils_progen_pkg;
       max_offset = work / 4;
       for (int ar = 0; ar < RING_REGS; ar++) begin
         int unsigned length = range(8, work / 4);
-        int unsigned base   = below(work - max_offset - length + 1);
+        int unsigned base = below(work - max_offset - length + 1);
         if (chance(30)) begin
           int unsigned alias_index = below(aliases);
-          if (base + alias_index * lane_words32 + length < 65536) base += alias_index * lane_words32;
+          if (base + alias_index * lane_words32 + length < 65536)
+            base += alias_index * lane_words32;
         end
         rings[ar] = '{base: base, length: length, step_limit: length / 4};
       end
@@ -259,41 +295,47 @@ package ils_progen_pkg;
     endfunction
 
     function bit [31:0] compute_slot(int unsigned slot, ref int unsigned taken[$]);
-      bit [4:0]    op;
-      bit          fmt = chance(50);
-      bit          dacc = chance(25);
-      bit          aacc = chance(20);
-      int unsigned dst;
-      int unsigned a;
-      int unsigned c = source_vreg();
-      bit          acc_en = 1'b0;
-      int unsigned acc = 0;
-      bit [2:0]    modifiers = 3'(below(8));
-      int unsigned sub = 0;
-      int unsigned choice = below(100);
-      int unsigned lane_bits = $clog2(lanes);
+      bit          [4:0] op;
+      bit                fmt = chance(50);
+      bit                dacc = chance(25);
+      bit                aacc = chance(20);
+      int unsigned       dst;
+      int unsigned       a;
+      int unsigned       c = source_vreg();
+      bit                acc_en = 1'b0;
+      int unsigned       acc = 0;
+      bit          [2:0] modifiers = 3'(below(8));
+      int unsigned       sub = 0;
+      int unsigned       choice = below(100);
+      int unsigned       lane_bits = $clog2(lanes);
 
       // Operation
       if (slot == 1 && allow_sfu && choice < 25) begin
-        case (below(5))
-          0: op = ENC_C_RCP;
-          1: op = ENC_C_RSQ;
-          2: op = ENC_C_Q2F32;
-          3: op = ENC_C_Q2F16;
+        case (below(
+          5
+        ))
+          0:       op = ENC_C_RCP;
+          1:       op = ENC_C_RSQ;
+          2:       op = ENC_C_Q2F32;
+          3:       op = ENC_C_Q2F16;
           default: op = ENC_C_F2Q;
         endcase
       end else if (slot == 1 && allow_perm && choice >= 25 && choice < 40) begin
-        case (below(3))
-          0: op = ENC_C_BCAST;
-          1: op = ENC_C_BFLY;
+        case (below(
+          3
+        ))
+          0:       op = ENC_C_BCAST;
+          1:       op = ENC_C_BFLY;
           default: op = ENC_C_RED;
         endcase
       end else begin
-        case (below(6))
-          0: op = ENC_C_MUL;
-          1, 2: op = ENC_C_MAC;
-          3: op = ENC_C_ADD;
-          4: op = ENC_C_SUB;
+        case (below(
+          6
+        ))
+          0:       op = ENC_C_MUL;
+          1, 2:    op = ENC_C_MAC;
+          3:       op = ENC_C_ADD;
+          4:       op = ENC_C_SUB;
           default: op = ENC_C_MOV;
         endcase
       end
@@ -337,7 +379,9 @@ package ils_progen_pkg;
         taken.push_back(dst);
         note_vreg(dst);
       end
-      return enc_cop(op, fmt, dacc, dst, aacc, a, c, acc_en, acc, modifiers[2], modifiers[1], modifiers[0], sub);
+      return enc_cop(
+        op, fmt, dacc, dst, aacc, a, c, acc_en, acc, modifiers[2], modifiers[1], modifiers[0], sub
+      );
     endfunction
 
     function bit [31:0] scalar_slot(ref int seta_ar);
@@ -359,9 +403,9 @@ package ils_progen_pkg;
 
     // A bundle with random slots, scalar slot given or chosen here
     function bit [127:0] random_bundle(bit [31:0] sc = 32'b0, bit choose_scalar = 1'b1);
-      int unsigned taken[$];
+      int unsigned taken        [$];
       int          seta_ar = -1;
-      bit [31:0]   ls, c0, c1;
+      bit [31:0] ls, c0, c1;
 
       if (choose_scalar && chance(45)) sc = scalar_slot(seta_ar);
       if (sc[31:27] == ENC_S_SETA) seta_ar = int'(sc[26:24]);
@@ -391,7 +435,9 @@ package ils_progen_pkg;
     // Scalar value written one bundle ahead of its use
     function void pair_item();
       int unsigned rs = below(16);
-      case (below(3))
+      case (below(
+        3
+      ))
         0: begin
           int unsigned ar = below(RING_REGS);
           emit(random_bundle(enc_movi(rs, int'(ring_pointer(ar))), 1'b0));
@@ -403,12 +449,26 @@ package ils_progen_pkg;
         end
         default: begin
           bit [127:0] bundle;
-          emit(random_bundle(enc_seta(FREE_AREG, ENC_FIELD_POINTER, 1'b0, 0, free_pointer()), 1'b0));
+          emit(random_bundle(enc_seta(FREE_AREG, ENC_FIELD_POINTER, 1'b0, 0, free_pointer()), 1'b0
+               ));
           bundle = random_bundle(enc_nop(), 1'b0);
-          bundle[63:32] = chance(50) ?
-              enc_mem(chance(50) ? ENC_L_ST64 : ENC_L_ST32, source_vreg(), FREE_AREG, ENC_MODE_POST, chance(50),
-                      range(-64, 64)) :
-              enc_mem(ENC_L_ST32, source_vreg(), FREE_AREG, ENC_MODE_OFFSET, chance(50), range(0, 64));
+          bundle[63:32] = chance(
+            50
+          ) ? enc_mem(
+            chance(
+              50
+            ) ? ENC_L_ST64 : ENC_L_ST32,
+            source_vreg(),
+            FREE_AREG,
+            ENC_MODE_POST,
+            chance(
+              50
+            ),
+            range(
+              -64, 64)
+          ) : enc_mem(
+            ENC_L_ST32, source_vreg(), FREE_AREG, ENC_MODE_OFFSET, chance(50), range(0, 64)
+          );
           emit(bundle);
         end
       endcase
@@ -418,10 +478,11 @@ package ils_progen_pkg;
     function void offset_item();
       bit [127:0] bundle = random_bundle();
       bit [127:0] next;
-      bundle[63:32] = enc_ld64(OFFSET_VREG, TABLE_AREG, ENC_MODE_OFFSET, 1'b0, below(TABLE_ROWS) * 2);
+      bundle[63:32] =
+        enc_ld64(OFFSET_VREG, TABLE_AREG, ENC_MODE_OFFSET, 1'b0, below(TABLE_ROWS) * 2);
       if (bundle[31:27] == ENC_S_LOFS) bundle[31:0] = 0;
       emit(bundle);
-      next = random_bundle();
+      next        = random_bundle();
       next[63:32] = enc_lofsv(OFFSET_VREG);
       if (next[31:27] == ENC_S_LOFS) next[31:0] = 0;
       emit(next);
@@ -437,16 +498,18 @@ package ils_progen_pkg;
     endfunction
 
     function void open_loop(bit final_end);
-      int unsigned count;
-      int unsigned items = range(1, 6);
-      bit          creg = chance(25);
-      bit          advance = chance(40);
-      int unsigned ar = below(RING_REGS);
-      int unsigned rs = below(16);
-      int unsigned limit = max_multiplicity / multiplicity();
-      bit [31:0]   setup;
+      int unsigned        count;
+      int unsigned        items = range(1, 6);
+      bit                 creg = chance(25);
+      bit                 advance = chance(40);
+      int unsigned        ar = below(RING_REGS);
+      int unsigned        rs = below(16);
+      int unsigned        limit = max_multiplicity / multiplicity();
+      bit          [31:0] setup;
 
-      case (below(10))
+      case (below(
+        10
+      ))
         0:       count = 0;
         1, 2:    count = 1;
         default: count = range(2, (limit < 2) ? 2 : ((limit > 4) ? 4 : limit));
@@ -465,8 +528,8 @@ package ils_progen_pkg;
         setup = enc_loop(0, 1'b0, count, advance, advance ? ar : 0);
       end
       open_loops.push_back('{setup_pc: here(), items_left: items,
-                             multiplicity: multiplicity() * ((count > 0) ? count : 1), advance: advance, ar: ar,
-                             final_end: final_end});
+                           multiplicity: multiplicity() * ((count > 0) ? count : 1),
+                           advance: advance, ar: ar, final_end: final_end});
       emit(random_bundle(setup, 1'b0));
     endfunction
 
@@ -506,11 +569,11 @@ package ils_progen_pkg;
     // one is written before the body. Address registers get their rings.
 
     function void prologue();
-      bit [31:0]   scalar_ops[$];
-      bit [31:0]   ls_ops[$];
-      bit [31:0]   c0_ops[$];
-      bit [31:0]   c1_ops[$];
-      int unsigned length;
+      bit          [31:0] scalar_ops[$];
+      bit          [31:0] ls_ops    [$];
+      bit          [31:0] c0_ops    [$];
+      bit          [31:0] c1_ops    [$];
+      int unsigned        length;
 
       for (int s = 0; s < 16; s++) begin
         bit [31:0] value = data_value();
@@ -521,7 +584,9 @@ package ils_progen_pkg;
       for (int index = 0; index < 8; index++) begin
         int unsigned ar = (index + TABLE_AREG) % 8;
         int unsigned pointer = (ar == TABLE_AREG) ? rings[ar].base :
-                               (ar == FREE_AREG) ? free_pointer() : ring_pointer(ar);
+                               (ar == FREE_AREG) ? free_pointer() : ring_pointer(
+          ar
+        );
         scalar_ops.push_back(enc_seta(ar, ENC_FIELD_BASE, 1'b0, 0, rings[ar].base));
         scalar_ops.push_back(enc_seta(ar, ENC_FIELD_LENGTH, 1'b0, 0, rings[ar].length));
         scalar_ops.push_back(enc_seta(ar, ENC_FIELD_POINTER, 1'b0, 0, pointer));
@@ -545,8 +610,12 @@ package ils_progen_pkg;
       if (ls_ops.size() > length) length = ls_ops.size();
       if (c0_ops.size() > length) length = c0_ops.size();
       for (int i = 0; i < length; i++) begin
-        emit(enc_bundle((i < scalar_ops.size()) ? scalar_ops[i] : 0, (i < ls_ops.size()) ? ls_ops[i] : 0,
-                        (i < c0_ops.size()) ? c0_ops[i] : 0, (i < c1_ops.size()) ? c1_ops[i] : 0));
+        emit(enc_bundle(
+             (i < scalar_ops.size()) ? scalar_ops[i] : 0,
+             (i < ls_ops.size()) ? ls_ops[i] : 0,
+             (i < c0_ops.size()) ? c0_ops[i] : 0,
+             (i < c1_ops.size()) ? c1_ops[i] : 0
+             ));
       end
       prologue_length = bundles.size();
       for (int acc = 0; acc < 4; acc++) begin
@@ -607,7 +676,8 @@ package ils_progen_pkg;
       // A register set by SETA must not be advanced by a loop ending there
       foreach (advances[i]) begin
         bit [31:0] sc = bundles[advances[i].last-start_pc][31:0];
-        if (sc[31:27] == ENC_S_SETA && 32'(sc[26:24]) == advances[i].ar) bundles[advances[i].last-start_pc][31:0] = 0;
+        if (sc[31:27] == ENC_S_SETA && 32'(sc[26:24]) == advances[i].ar)
+          bundles[advances[i].last-start_pc][31:0] = 0;
       end
     endfunction
 

@@ -11,25 +11,25 @@ interface ils_axil_if (
   localparam int unsigned DATA_W = 32;
 
   // write address and data
-  logic [ADDR_W-1:0]   awaddr;
+  logic [  ADDR_W-1:0] awaddr;
   logic                awvalid;
   logic                awready;
-  logic [DATA_W-1:0]   wdata;
+  logic [  DATA_W-1:0] wdata;
   logic [DATA_W/8-1:0] wstrb;
   logic                wvalid;
   logic                wready;
 
   // write response
-  logic [1:0]          bresp;
+  logic [         1:0] bresp;
   logic                bvalid;
   logic                bready;
 
   // read address and data
-  logic [ADDR_W-1:0]   araddr;
+  logic [  ADDR_W-1:0] araddr;
   logic                arvalid;
   logic                arready;
-  logic [DATA_W-1:0]   rdata;
-  logic [1:0]          rresp;
+  logic [  DATA_W-1:0] rdata;
+  logic [         1:0] rresp;
   logic                rvalid;
   logic                rready;
 

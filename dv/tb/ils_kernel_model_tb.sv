@@ -10,7 +10,7 @@ module ils_kernel_model_tb #(
   import ils_model_pkg::*;
   import ils_kernel_pkg::*;
 
-  localparam int unsigned CASES        = 1024;
+  localparam int unsigned CASES = 1024;
   localparam int unsigned REPORT_LIMIT = 30;
 
   // Signaling NaN left in output words that no store reaches
@@ -20,7 +20,7 @@ module ils_kernel_model_tb #(
 
   int unsigned    passed;
   int unsigned    failed;
-  kernel_input_t  cases[$];
+  kernel_input_t  cases  [$];
   kernel_output_t results[$];
 
   function automatic void check(bit ok, string what);
@@ -46,13 +46,27 @@ module ils_kernel_model_tb #(
       check(1'b0, $sformatf("cannot open %s", path));
       return 1'b0;
     end
-    while ($fgets(line, fd) != 0) begin
+    while ($fgets(
+      line, fd
+    ) != 0) begin
       kernel_input_t words;
       int            fields;
       line_number++;
       if (line.len() > 0 && line[0] == "#") continue;
-      fields = $sscanf(line, "%h %h %h %h %h %h %h %h %h %h", words[0], words[1], words[2], words[3], words[4],
-                       words[5], words[6], words[7], words[8], words[9]);
+      fields = $sscanf(
+        line,
+        "%h %h %h %h %h %h %h %h %h %h",
+        words[0],
+        words[1],
+        words[2],
+        words[3],
+        words[4],
+        words[5],
+        words[6],
+        words[7],
+        words[8],
+        words[9]
+      );
       if (fields != KERNEL_ENTRIES) begin
         check(1'b0, $sformatf("%s line %0d: unparsed", path, line_number));
         $fclose(fd);
@@ -61,7 +75,8 @@ module ils_kernel_model_tb #(
       cases.push_back(words);
     end
     $fclose(fd);
-    check(cases.size() == CASES, $sformatf("%s: %0d matrices, expected %0d", path, cases.size(), CASES));
+    check(cases.size() == CASES, $sformatf(
+          "%s: %0d matrices, expected %0d", path, cases.size(), CASES));
     return cases.size() == CASES;
   endfunction
 
@@ -72,10 +87,10 @@ module ils_kernel_model_tb #(
   function automatic void run_batch(ils_model model, int unsigned first, int unsigned count);
     ils_kernel       kernel = new(LANES, DMEM_WORDS, count);
     kernel_program_t bundles;
-    kernel_input_t   batch[$];
+    kernel_input_t   batch                                   [$];
     kernel_image_t   inputs;
     kernel_image_t   outputs;
-    kernel_output_t  batch_results[$];
+    kernel_output_t  batch_results                           [$];
     string           error = kernel.layout_error();
     string           name = $sformatf("batch at %0d", first);
     int              code;
@@ -89,45 +104,57 @@ module ils_kernel_model_tb #(
     for (int unsigned m = 0; m < count; m++) batch.push_back(cases[first+m]);
     inputs = kernel.input_image(batch);
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      foreach (inputs[lane][word]) model.dmem_write32(lane, kernel.input_base + word, inputs[lane][word]);
+      foreach (inputs[lane][word])
+      model.dmem_write32(lane, kernel.input_base + word, inputs[lane][word]);
       for (int unsigned word = 0; word < kernel.output_words(); word++)
-        model.dmem_write32(lane, kernel.output_base + word, POISON);
+      model.dmem_write32(lane, kernel.output_base + word, POISON);
       model.sticky[lane] = '0;
     end
 
     // Run
     model.start(11'(kernel.start_pc));
     code = model.run(bundles.size() * (kernel.per_lane + 1));
-    check(code == STEP_DONE, $sformatf("%s: run ended with code %0d, fault cause %0d at 0x%0h", name, code,
-                                       model.fault_cause, model.fault_pc));
+    check(code == STEP_DONE, $sformatf(
+          "%s: run ended with code %0d, fault cause %0d at 0x%0h",
+          name,
+          code,
+          model.fault_cause,
+          model.fault_pc
+          ));
     check(model.issues.size() == KERNEL_PROLOGUE + kernel.per_lane * kernel.body_length + 1,
           $sformatf("%s: %0d bundles issued", name, model.issues.size()));
 
     // Stores stay in the output region
     foreach (model.stores[i]) begin
       int unsigned address = model.stores[i].addr32;
-      if (address < kernel.output_base || address >= kernel.output_base + kernel.output_words()) stray++;
+      if (address < kernel.output_base || address >= kernel.output_base + kernel.output_words())
+        stray++;
     end
     check(stray == 0, $sformatf("%s: %0d stores outside the output region", name, stray));
-    check(model.stores.size() == LANES * kernel.per_lane * KERNEL_ENTRIES,
-          $sformatf("%s: %0d stores", name, model.stores.size()));
+    check(model.stores.size() == LANES * kernel.per_lane * KERNEL_ENTRIES, $sformatf(
+          "%s: %0d stores", name, model.stores.size()));
 
     for (int unsigned lane = 0; lane < LANES; lane++)
-      check((model.sticky[lane] & FLAGS_FORBIDDEN) == 0,
-            $sformatf("%s: lane %0d sticky flags 0x%0h", name, lane, model.sticky[lane]));
+    check((model.sticky[lane] & FLAGS_FORBIDDEN) == 0, $sformatf(
+          "%s: lane %0d sticky flags 0x%0h", name, lane, model.sticky[lane]));
 
     // Results
     outputs = new[LANES];
     foreach (outputs[lane]) begin
       outputs[lane] = new[kernel.output_words()];
-      foreach (outputs[lane][word]) outputs[lane][word] = model.dmem_read32(lane, kernel.output_base + word);
+      foreach (outputs[lane][word])
+      outputs[lane][word] = model.dmem_read32(lane, kernel.output_base + word);
     end
     kernel.read_outputs(outputs, batch_results);
     foreach (batch_results[m]) results.push_back(batch_results[m]);
 
     if (first == 0)
-      $display("kernel: %0d bundles per iteration, %0d compute operations per matrix, %0d matrices per lane",
-               kernel.body_length, kernel.compute_ops, kernel.per_lane);
+      $display(
+        "kernel: %0d bundles per iteration, %0d compute operations per matrix, %0d matrices per lane",
+        kernel.body_length,
+        kernel.compute_ops,
+        kernel.per_lane
+      );
   endfunction
 
   // ===========================================================================
@@ -142,7 +169,8 @@ module ils_kernel_model_tb #(
     end
     foreach (results[m]) begin
       string line = "";
-      foreach (results[m][entry]) line = {line, (entry == 0) ? "" : " ", $sformatf("%016h", results[m][entry])};
+      foreach (results[m][entry])
+      line = {line, (entry == 0) ? "" : " ", $sformatf("%016h", results[m][entry])};
       $fdisplay(fd, "%s", line);
     end
     $fclose(fd);
@@ -161,12 +189,12 @@ module ils_kernel_model_tb #(
     capacity = ils_kernel::capacity(LANES, DMEM_WORDS);
     model    = new(LANES, DMEM_WORDS);
     passed   = 0;
-    failed = 0;
+    failed   = 0;
     if (!$value$plusargs("cases=%s", cases_path)) check(1'b0, "no +cases file given");
     else if (!$value$plusargs("outputs=%s", outputs_path)) check(1'b0, "no +outputs file given");
     else if (read_cases(cases_path)) begin
       for (int unsigned first = 0; first < cases.size(); first += capacity)
-        run_batch(model, first, (cases.size() - first < capacity) ? cases.size() - first : capacity);
+      run_batch(model, first, (cases.size() - first < capacity) ? cases.size() - first : capacity);
       check(results.size() == cases.size(), $sformatf("%0d results", results.size()));
       write_results(outputs_path);
     end

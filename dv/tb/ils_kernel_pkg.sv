@@ -10,19 +10,19 @@ package ils_kernel_pkg;
   // Sizes and types
   // ===========================================================================
 
-  localparam int unsigned KERNEL_ENTRIES        = 10;    // upper triangle, row order
-  localparam int unsigned KERNEL_INPUT_WORDS32  = 10;    // one Q15 complex entry per 32-bit word
-  localparam int unsigned KERNEL_OUTPUT_WORDS32 = 20;    // one binary32 complex entry per 64-bit word
-  localparam int unsigned KERNEL_COUNT_MAX      = 1023;  // immediate loop count
-  localparam int unsigned KERNEL_PROLOGUE       = 3;
+  localparam int unsigned KERNEL_ENTRIES = 10;  // upper triangle, row order
+  localparam int unsigned KERNEL_INPUT_WORDS32 = 10;  // one Q15 complex entry per 32-bit word
+  localparam int unsigned KERNEL_OUTPUT_WORDS32 = 20;  // one binary32 complex entry per 64-bit word
+  localparam int unsigned KERNEL_COUNT_MAX = 1023;  // immediate loop count
+  localparam int unsigned KERNEL_PROLOGUE = 3;
 
   // Scaled identity, placed in lanes that a short batch leaves without a matrix
   localparam bit [31:0] KERNEL_PAD_DIAGONAL = 32'h0000_4000;
 
   typedef bit [127:0] kernel_program_t[$];
-  typedef bit [31:0]  kernel_input_t[KERNEL_ENTRIES];
-  typedef bit [63:0]  kernel_output_t[KERNEL_ENTRIES];
-  typedef bit [31:0]  kernel_image_t[][];   // [lane][word], 32-bit words from a region base
+  typedef bit [31:0] kernel_input_t[KERNEL_ENTRIES];
+  typedef bit [63:0] kernel_output_t[KERNEL_ENTRIES];
+  typedef bit [31:0] kernel_image_t[][];  // [lane][word], 32-bit words from a region base
 
   typedef enum int {
     KERNEL_SLOT_LS,
@@ -32,15 +32,15 @@ package ils_kernel_pkg;
   } kernel_slot_e;
 
   // Operand modifiers {conj_a, conj_c, neg}
-  localparam bit [2:0] MOD_NONE   = 3'b000;
-  localparam bit [2:0] MOD_NEG    = 3'b001;
+  localparam bit [2:0] MOD_NONE = 3'b000;
+  localparam bit [2:0] MOD_NEG = 3'b001;
   localparam bit [2:0] MOD_CONJ_C = 3'b010;
   localparam bit [2:0] MOD_CONJ_A = 3'b100;
 
   // Resources seen by the bundle packer
-  localparam int KERNEL_RES_ACC  = 32;   // 4 x slot + index
+  localparam int KERNEL_RES_ACC = 32;  // 4 x slot + index
   localparam int KERNEL_RES_AREG = 40;
-  localparam int KERNEL_RES_N    = 48;
+  localparam int KERNEL_RES_N = 48;
   localparam int KERNEL_RES_NONE = -1;
 
   typedef struct {
@@ -64,20 +64,20 @@ package ils_kernel_pkg;
     int unsigned dmem_words;
     int unsigned batch_size;
     int unsigned per_lane;
-    int unsigned input_base;     // lane address, 32-bit units
+    int unsigned input_base;  // lane address, 32-bit units
     int unsigned output_base;
     int unsigned start_pc;
 
     // Filled by build_program
     int unsigned body_start;
     int unsigned body_length;
-    int unsigned compute_ops;    // per matrix
+    int unsigned compute_ops;  // per matrix
 
     // =========================================================================
     // Registers
     // =========================================================================
 
-    localparam int unsigned INPUT_AREG  = 0;
+    localparam int unsigned INPUT_AREG = 0;
     localparam int unsigned OUTPUT_AREG = 1;
 
     // Loaded words, entries 2k and 2k+1
@@ -100,7 +100,7 @@ package ils_kernel_pkg;
     localparam int unsigned M33 = 14;
 
     // Inverse of the top-left block
-    localparam int unsigned DET  = 15;
+    localparam int unsigned DET = 15;
     localparam int unsigned RDET = 16;
     localparam int unsigned AI11 = 17;
     localparam int unsigned AI12 = 18;
@@ -113,14 +113,14 @@ package ils_kernel_pkg;
     localparam int unsigned X22 = 23;
 
     // Schur complement and its inverse
-    localparam int unsigned S11   = 24;
-    localparam int unsigned S12   = 25;
-    localparam int unsigned S22   = 26;
-    localparam int unsigned DETS  = 27;
+    localparam int unsigned S11 = 24;
+    localparam int unsigned S12 = 25;
+    localparam int unsigned S22 = 26;
+    localparam int unsigned DETS = 27;
     localparam int unsigned RDETS = 28;
-    localparam int unsigned SI11  = 29;
-    localparam int unsigned SI12  = 30;
-    localparam int unsigned SI22  = 31;
+    localparam int unsigned SI11 = 29;
+    localparam int unsigned SI12 = 30;
+    localparam int unsigned SI22 = 31;
 
     // Result blocks reuse registers that are dead by then
     localparam int unsigned TR11 = M00;
@@ -147,22 +147,22 @@ package ils_kernel_pkg;
     // Program state
     // =========================================================================
 
-    local kernel_op_t  ops[$];
-    local int unsigned store_ops[$];
+    local kernel_op_t  ops          [$];
+    local int unsigned store_ops    [$];
     local int unsigned store_sources[$];
     local int unsigned store_entries[$];
 
     // Output base -1 places the outputs right after the inputs
     function new(int unsigned lanes, int unsigned dmem_words, int unsigned batch_size,
                  int unsigned input_base = 0, int output_base = -1);
-      this.lanes       = lanes;
-      this.dmem_words  = dmem_words;
-      this.batch_size  = batch_size;
-      this.per_lane    = (batch_size + lanes - 1) / lanes;
-      this.input_base  = input_base;
+      this.lanes = lanes;
+      this.dmem_words = dmem_words;
+      this.batch_size = batch_size;
+      this.per_lane = (batch_size + lanes - 1) / lanes;
+      this.input_base = input_base;
       this.output_base = (output_base < 0) ? input_base + per_lane * KERNEL_INPUT_WORDS32
                                            : int'(output_base);
-      this.start_pc    = 0;
+      this.start_pc = 0;
     endfunction
 
     // Largest batch whose inputs and outputs fit one lane's memory
@@ -173,13 +173,16 @@ package ils_kernel_pkg;
 
     // Empty when the configuration is usable
     function string layout_error();
-      int unsigned input_end  = input_base + per_lane * KERNEL_INPUT_WORDS32;
+      int unsigned input_end = input_base + per_lane * KERNEL_INPUT_WORDS32;
       int unsigned output_end = output_base + per_lane * KERNEL_OUTPUT_WORDS32;
       if (batch_size == 0) return "empty batch";
-      if (per_lane > KERNEL_COUNT_MAX) return $sformatf("%0d matrices per lane exceed the loop count", per_lane);
+      if (per_lane > KERNEL_COUNT_MAX)
+        return $sformatf("%0d matrices per lane exceed the loop count", per_lane);
       if (input_base[0] || output_base[0]) return "region base not on a 64-bit word";
-      if (input_end > dmem_words * 2 || output_end > dmem_words * 2) return "region beyond lane memory";
-      if (input_base < output_end && output_base < input_end) return "input and output regions overlap";
+      if (input_end > dmem_words * 2 || output_end > dmem_words * 2)
+        return "region beyond lane memory";
+      if (input_base < output_end && output_base < input_end)
+        return "input and output regions overlap";
       return "";
     endfunction
 
@@ -198,18 +201,21 @@ package ils_kernel_pkg;
       store_entries.delete();
       emit_kernel();
       link_stores();
-      body = pack();
+      body        = pack();
 
-      body_start   = start_pc + KERNEL_PROLOGUE;
-      body_length  = body.size();
-      compute_ops  = 0;
+      body_start  = start_pc + KERNEL_PROLOGUE;
+      body_length = body.size();
+      compute_ops = 0;
       foreach (ops[i]) if (ops[i].slot != KERNEL_SLOT_LS) compute_ops++;
       first_output = output_base + 2 * store_entries[0];
 
       // Pointers and loop
-      bundles.push_back(enc_bundle(enc_seta(INPUT_AREG, ENC_FIELD_POINTER, 0, 0, input_base), 0, 0, 0));
-      bundles.push_back(enc_bundle(enc_seta(OUTPUT_AREG, ENC_FIELD_POINTER, 0, 0, first_output), 0, 0, 0));
-      bundles.push_back(enc_bundle(enc_loop(body_start + body_length - 1, 0, per_lane, 0, 0), 0, 0, 0));
+      bundles.push_back(enc_bundle(
+                        enc_seta(INPUT_AREG, ENC_FIELD_POINTER, 0, 0, input_base), 0, 0, 0));
+      bundles.push_back(enc_bundle(
+                        enc_seta(OUTPUT_AREG, ENC_FIELD_POINTER, 0, 0, first_output), 0, 0, 0));
+      bundles.push_back(enc_bundle(
+                        enc_loop(body_start + body_length - 1, 0, per_lane, 0, 0), 0, 0, 0));
 
       foreach (body[i]) bundles.push_back(body[i]);
       bundles.push_back(enc_bundle(enc_end(), 0, 0, 0));
@@ -314,8 +320,8 @@ package ils_kernel_pkg;
 
     local function void load(int unsigned vd);
       int ar = KERNEL_RES_AREG + int'(INPUT_AREG);
-      add_op(enc_ld64(vd, INPUT_AREG, ENC_MODE_POST, 0, 2), KERNEL_SLOT_LS, ar, KERNEL_RES_NONE, KERNEL_RES_NONE,
-             int'(vd), ar);
+      add_op(enc_ld64(vd, INPUT_AREG, ENC_MODE_POST, 0, 2), KERNEL_SLOT_LS, ar, KERNEL_RES_NONE,
+             KERNEL_RES_NONE, int'(vd), ar);
     endfunction
 
     // The increment is filled in once the store order is known
@@ -324,49 +330,55 @@ package ils_kernel_pkg;
       store_ops.push_back(ops.size());
       store_sources.push_back(vs);
       store_entries.push_back(entry);
-      add_op(enc_st64(vs, OUTPUT_AREG, ENC_MODE_POST, 0, 0), KERNEL_SLOT_LS, int'(vs), ar, KERNEL_RES_NONE, ar,
-             KERNEL_RES_NONE);
+      add_op(enc_st64(vs, OUTPUT_AREG, ENC_MODE_POST, 0, 0), KERNEL_SLOT_LS, int'(vs), ar,
+             KERNEL_RES_NONE, ar, KERNEL_RES_NONE);
     endfunction
 
     local function void convert(int unsigned vd, int unsigned va, int unsigned element);
-      add_op(enc_cop(ENC_C_Q2F32, 0, 0, vd, 0, va, 0, 0, 0, 0, 0, 0, element), KERNEL_SLOT_C1, int'(va),
-             KERNEL_RES_NONE, KERNEL_RES_NONE, int'(vd), KERNEL_RES_NONE);
+      add_op(enc_cop(ENC_C_Q2F32, 0, 0, vd, 0, va, 0, 0, 0, 0, 0, 0, element), KERNEL_SLOT_C1,
+             int'(va), KERNEL_RES_NONE, KERNEL_RES_NONE, int'(vd), KERNEL_RES_NONE);
     endfunction
 
     local function void reciprocal(int unsigned vd, int unsigned va);
-      add_op(enc_cop(ENC_C_RCP, 0, 0, vd, 0, va, 0, 0, 0, 0, 0, 0, 0), KERNEL_SLOT_C1, int'(va), KERNEL_RES_NONE,
-             KERNEL_RES_NONE, int'(vd), KERNEL_RES_NONE);
+      add_op(enc_cop(ENC_C_RCP, 0, 0, vd, 0, va, 0, 0, 0, 0, 0, 0, 0), KERNEL_SLOT_C1, int'(va),
+             KERNEL_RES_NONE, KERNEL_RES_NONE, int'(vd), KERNEL_RES_NONE);
     endfunction
 
     // vd = a x c in either compute slot
-    local function void multiply(int unsigned vd, int unsigned a, int unsigned c, bit [2:0] modifiers);
-      add_op(enc_cop(ENC_C_MUL, 0, 0, vd, 0, a, c, 0, 0, modifiers[2], modifiers[1], modifiers[0], 0),
-             KERNEL_SLOT_ANY, int'(a), int'(c), KERNEL_RES_NONE, int'(vd), KERNEL_RES_NONE);
+    local function void multiply(int unsigned vd, int unsigned a, int unsigned c,
+                                 bit [2:0] modifiers);
+      add_op(enc_cop(ENC_C_MUL, 0, 0, vd, 0, a, c, 0, 0, modifiers[2], modifiers[1], modifiers[0], 0
+             ), KERNEL_SLOT_ANY, int'(a), int'(c), KERNEL_RES_NONE, int'(vd), KERNEL_RES_NONE);
     endfunction
 
     // dst = a1 x c1 + a2 x c2 through one accumulator of the slot
-    local function void sum2(int unsigned dst, int unsigned slot, int unsigned acc, int unsigned a1, int unsigned c1,
-                             bit [2:0] modifiers1, int unsigned a2, int unsigned c2, bit [2:0] modifiers2);
+    local function void sum2(int unsigned dst, int unsigned slot, int unsigned acc, int unsigned a1,
+                             int unsigned c1, bit [2:0] modifiers1, int unsigned a2,
+                             int unsigned c2, bit [2:0] modifiers2);
       int partial = acc_resource(slot, acc);
-      add_op(enc_cop(ENC_C_MUL, 0, 1, acc, 0, a1, c1, 0, 0, modifiers1[2], modifiers1[1], modifiers1[0], 0),
+      add_op(enc_cop(
+             ENC_C_MUL, 0, 1, acc, 0, a1, c1, 0, 0, modifiers1[2], modifiers1[1], modifiers1[0], 0),
              acc_slot(slot), int'(a1), int'(c1), KERNEL_RES_NONE, partial, KERNEL_RES_NONE);
-      add_op(enc_cop(ENC_C_MAC, 0, 0, dst, 0, a2, c2, 1, acc, modifiers2[2], modifiers2[1], modifiers2[0], 0),
-             acc_slot(slot), int'(a2), int'(c2), partial, int'(dst), KERNEL_RES_NONE);
+      add_op(enc_cop(
+             ENC_C_MAC, 0, 0, dst, 0, a2, c2, 1, acc, modifiers2[2], modifiers2[1], modifiers2[0], 0
+             ), acc_slot(slot), int'(a2), int'(c2), partial, int'(dst), KERNEL_RES_NONE);
     endfunction
 
     // dst = base - (a1 x c1 + a2 x c2), the products negated into the accumulator
-    local function void difference2(int unsigned dst, int unsigned base, int unsigned slot, int unsigned acc,
-                                    int unsigned a1, int unsigned c1, bit [2:0] modifiers1, int unsigned a2,
-                                    int unsigned c2, bit [2:0] modifiers2);
+    local function void difference2(int unsigned dst, int unsigned base, int unsigned slot,
+                                    int unsigned acc, int unsigned a1, int unsigned c1,
+                                    bit [2:0] modifiers1, int unsigned a2, int unsigned c2,
+                                    bit [2:0] modifiers2);
       int       partial = acc_resource(slot, acc);
       bit [2:0] negated1 = modifiers1 | MOD_NEG;
       bit [2:0] negated2 = modifiers2 | MOD_NEG;
-      add_op(enc_cop(ENC_C_MUL, 0, 1, acc, 0, a1, c1, 0, 0, negated1[2], negated1[1], negated1[0], 0),
-             acc_slot(slot), int'(a1), int'(c1), KERNEL_RES_NONE, partial, KERNEL_RES_NONE);
-      add_op(enc_cop(ENC_C_MAC, 0, 1, acc, 0, a2, c2, 1, acc, negated2[2], negated2[1], negated2[0], 0),
+      add_op(enc_cop(ENC_C_MUL, 0, 1, acc, 0, a1, c1, 0, 0, negated1[2], negated1[1], negated1[0], 0
+             ), acc_slot(slot), int'(a1), int'(c1), KERNEL_RES_NONE, partial, KERNEL_RES_NONE);
+      add_op(enc_cop(
+             ENC_C_MAC, 0, 1, acc, 0, a2, c2, 1, acc, negated2[2], negated2[1], negated2[0], 0),
              acc_slot(slot), int'(a2), int'(c2), partial, partial, KERNEL_RES_NONE);
-      add_op(enc_cop(ENC_C_ADD, 0, 0, dst, 1, acc, base, 0, 0, 0, 0, 0, 0), acc_slot(slot), partial, int'(base),
-             KERNEL_RES_NONE, int'(dst), KERNEL_RES_NONE);
+      add_op(enc_cop(ENC_C_ADD, 0, 0, dst, 1, acc, base, 0, 0, 0, 0, 0, 0), acc_slot(slot), partial,
+             int'(base), KERNEL_RES_NONE, int'(dst), KERNEL_RES_NONE);
     endfunction
 
     // Post-increments walk the stores in program order and end on the first
@@ -377,8 +389,9 @@ package ils_kernel_pkg;
         int unsigned entry = store_entries[k];
         int          next = (k + 1 < store_ops.size()) ? int'(2 * store_entries[k+1])
                                                        : int'(KERNEL_OUTPUT_WORDS32 + 2 * store_entries[0]);
-        int          increment = next - int'(2 * entry);
-        ops[store_ops[k]].word = enc_st64(store_sources[k], OUTPUT_AREG, ENC_MODE_POST, 0, increment);
+        int increment = next - int'(2 * entry);
+        ops[store_ops[k]].word =
+          enc_st64(store_sources[k], OUTPUT_AREG, ENC_MODE_POST, 0, increment);
         covered[entry] = 1'b1;
       end
       if (store_ops.size() != KERNEL_ENTRIES || !(&covered))
@@ -397,7 +410,7 @@ package ils_kernel_pkg;
     local function kernel_program_t pack();
       kernel_program_t bundles;
       int              last_write[KERNEL_RES_N];
-      int              last_read[KERNEL_RES_N];
+      int              last_read [KERNEL_RES_N];
 
       foreach (last_write[r]) begin
         last_write[r] = -1;
@@ -406,7 +419,7 @@ package ils_kernel_pkg;
 
       foreach (ops[i]) begin
         int earliest = 0;
-        int placed   = -1;
+        int placed = -1;
         int position = 0;
 
         foreach (ops[i].reads[k]) begin
@@ -430,7 +443,7 @@ package ils_kernel_pkg;
           endcase
           if (bundles[b][32*position+:32] == 0) begin
             bundles[b][32*position+:32] = ops[i].word;
-            placed = b;
+            placed                      = b;
           end
         end
 
@@ -479,7 +492,8 @@ package ils_kernel_pkg;
         int unsigned word = input_address(matrix) - input_base;
         for (int unsigned entry = 0; entry < KERNEL_ENTRIES; entry++) begin
           if (matrix < batch.size()) image[lane][word+entry] = batch[matrix][entry];
-          else image[lane][word+entry] = (entry inside {E00, E11, E22, E33}) ? KERNEL_PAD_DIAGONAL : '0;
+          else
+            image[lane][word+entry] = (entry inside {E00, E11, E22, E33}) ? KERNEL_PAD_DIAGONAL : '0;
         end
       end
       return image;
@@ -493,7 +507,7 @@ package ils_kernel_pkg;
         int unsigned    lane = lane_of(matrix);
         int unsigned    word = output_address(matrix) - output_base;
         for (int unsigned entry = 0; entry < KERNEL_ENTRIES; entry++)
-          value[entry] = {image[lane][word+2*entry+1], image[lane][word+2*entry]};
+        value[entry] = {image[lane][word+2*entry+1], image[lane][word+2*entry]};
         results.push_back(value);
       end
     endfunction

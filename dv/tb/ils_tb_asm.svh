@@ -35,13 +35,13 @@ class ils_tb_asm;
     return ils_encoder_pkg::enc_seta(ar, 32'(field), 1'b1, rs, 0);
   endfunction
 
-  static function bit [31:0] loop(int unsigned end_pc, int unsigned count,
-                                  bit advance = 1'b0, int unsigned ar = 0);
+  static function bit [31:0] loop(int unsigned end_pc, int unsigned count, bit advance = 1'b0,
+                                  int unsigned ar = 0);
     return ils_encoder_pkg::enc_loop(end_pc, 1'b0, count, advance, ar);
   endfunction
 
-  static function bit [31:0] loop_sreg(int unsigned end_pc, int unsigned rs,
-                                       bit advance = 1'b0, int unsigned ar = 0);
+  static function bit [31:0] loop_sreg(int unsigned end_pc, int unsigned rs, bit advance = 1'b0,
+                                       int unsigned ar = 0);
     return ils_encoder_pkg::enc_loop(end_pc, 1'b1, rs & 'hF, advance, ar);
   endfunction
 
@@ -94,8 +94,8 @@ class ils_tb_asm;
                                  bit fmt = 1'b0, bit dst_acc = 1'b0, bit a_acc = 1'b0,
                                  bit acc_en = 1'b0, int unsigned acc = 0, bit conj_a = 1'b0,
                                  bit conj_c = 1'b0, bit neg = 1'b0, int unsigned sub = 0);
-    return ils_encoder_pkg::enc_cop(op, fmt, dst_acc, dst, a_acc, a, c, acc_en, acc, conj_a,
-                                    conj_c, neg, sub);
+    return ils_encoder_pkg::enc_cop(op, fmt, dst_acc, dst, a_acc, a, c, acc_en, acc, conj_a, conj_c,
+                                    neg, sub);
   endfunction
 
   static function bit [127:0] bundle(bit [31:0] sc = '0, bit [31:0] ls = '0, bit [31:0] c0 = '0,
@@ -110,10 +110,10 @@ endclass
 // ---------------------------------------------------------------------------
 
 class ils_tb_program;
-  bit [127:0]  image [PMEM_DEPTH];
-  bit          used  [PMEM_DEPTH];
-  bit [10:0]   start_pc;
-  int unsigned cursor;
+  bit          [127:0] image    [PMEM_DEPTH];
+  bit                  used     [PMEM_DEPTH];
+  bit          [ 10:0] start_pc;
+  int unsigned         cursor;
 
   function new();
     foreach (image[i]) begin
@@ -148,11 +148,11 @@ class ils_tb_program;
     cop_e op;
     op = cop_e'(image[pc][127:123]);
     case (op)
-      C_NOP:                                  return 0;
-      C_RCP, C_RSQ, C_Q2F32, C_Q2F16, C_F2Q:  return LAT_SFU;
-      C_BCAST, C_BFLY:                        return LAT_PERM_XCHG;
-      C_RED:                                  return LAT_PERM_RED;
-      default:                                return LAT_CMAC;
+      C_NOP:                                 return 0;
+      C_RCP, C_RSQ, C_Q2F32, C_Q2F16, C_F2Q: return LAT_SFU;
+      C_BCAST, C_BFLY:                       return LAT_PERM_XCHG;
+      C_RED:                                 return LAT_PERM_RED;
+      default:                               return LAT_CMAC;
     endcase
   endfunction
 

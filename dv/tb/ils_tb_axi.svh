@@ -3,32 +3,32 @@
 // =============================================================================
 
 typedef bit [TB_AXI_DATA_W-1:0] axi_data_t;
-typedef bit [TB_AXI_BYTES-1:0]  axi_strb_t;
+typedef bit [TB_AXI_BYTES-1:0] axi_strb_t;
 
 // ---------------------------------------------------------------------------
 // AXI4 transaction
 // ---------------------------------------------------------------------------
 
 class ils_axi_txn;
-  bit           write;
-  bit [3:0]     id;
-  bit [31:0]    address;
-  bit [7:0]     len;
-  bit [2:0]     size;
-  bit [1:0]     burst;
-  axi_data_t    data[$];
-  axi_strb_t    strb[$];
-  bit [1:0]     rresp[$];
-  bit [1:0]     bresp = 2'b00;
+  bit               write;
+  bit        [ 3:0] id;
+  bit        [31:0] address;
+  bit        [ 7:0] len;
+  bit        [ 2:0] size;
+  bit        [ 1:0] burst;
+  axi_data_t        data         [$];
+  axi_strb_t        strb         [$];
+  bit        [ 1:0] rresp        [$];
+  bit        [ 1:0] bresp             = 2'b00;
 
-  bit           address_done  = 1'b0;
-  bit           data_done     = 1'b0;
-  bit           done          = 1'b0;
-  bit           lost          = 1'b0;
-  longint       queue_cycle   = 0;
-  longint       address_cycle = 0;
-  longint       done_cycle    = 0;
-  longint       wbeat_cycle[$];
+  bit               address_done      = 1'b0;
+  bit               data_done         = 1'b0;
+  bit               done              = 1'b0;
+  bit               lost              = 1'b0;
+  longint           queue_cycle       = 0;
+  longint           address_cycle     = 0;
+  longint           done_cycle        = 0;
+  longint           wbeat_cycle  [$];
 
   function bit [31:0] beat_address(int unsigned beat);
     return axi_beat_address(address, len, size, burst, beat);
@@ -53,8 +53,15 @@ class ils_axi_txn;
   endfunction
 
   function string describe();
-    return $sformatf("%s id %0d addr 0x%08x len %0d size %0d burst %0d",
-                     write ? "write" : "read", id, address, len, size, burst);
+    return $sformatf(
+      "%s id %0d addr 0x%08x len %0d size %0d burst %0d",
+      write ? "write" : "read",
+      id,
+      address,
+      len,
+      size,
+      burst
+    );
   endfunction
 endclass
 
@@ -67,32 +74,32 @@ endclass
 // assignments after it.
 class ils_axi_master;
   virtual ils_axi_if #(.DATA_W(TB_AXI_DATA_W)) vif;
-  ils_tb_rng rng;
+  ils_tb_rng                                   rng;
 
   // delays and backpressure
-  int unsigned address_delay_max = 3;
-  int unsigned beat_gap_max      = 2;
-  int unsigned bready_percent    = 70;
-  int unsigned rready_percent    = 70;
-  bit          rready_hold_low   = 1'b0;
-  bit          data_after_address = 1'b0;
+  int unsigned                                 address_delay_max      = 3;
+  int unsigned                                 beat_gap_max           = 2;
+  int unsigned                                 bready_percent         = 70;
+  int unsigned                                 rready_percent         = 70;
+  bit                                          rready_hold_low        = 1'b0;
+  bit                                          data_after_address     = 1'b0;
 
   // channel state
-  ils_axi_txn  aw_queue[$];
-  ils_axi_txn  w_queue[$];
-  ils_axi_txn  b_queue[$];
-  ils_axi_txn  ar_queue[$];
-  ils_axi_txn  r_queue[$];
-  ils_axi_txn  aw_current;
-  ils_axi_txn  ar_current;
-  bit          w_presented;
-  int unsigned w_beat;
-  int unsigned r_beat;
-  int unsigned aw_wait;
-  int unsigned ar_wait;
-  int unsigned w_wait;
-  longint      cycle;
-  int unsigned outstanding;
+  ils_axi_txn                                  aw_queue          [$];
+  ils_axi_txn                                  w_queue           [$];
+  ils_axi_txn                                  b_queue           [$];
+  ils_axi_txn                                  ar_queue          [$];
+  ils_axi_txn                                  r_queue           [$];
+  ils_axi_txn                                  aw_current;
+  ils_axi_txn                                  ar_current;
+  bit                                          w_presented;
+  int unsigned                                 w_beat;
+  int unsigned                                 r_beat;
+  int unsigned                                 aw_wait;
+  int unsigned                                 ar_wait;
+  int unsigned                                 w_wait;
+  longint                                      cycle;
+  int unsigned                                 outstanding;
 
   function new(virtual ils_axi_if #(.DATA_W(TB_AXI_DATA_W)) vif, ils_tb_rng rng);
     this.vif    = vif;
@@ -268,8 +275,8 @@ class ils_axi_master;
     end
     if (!w_presented) begin
       if (w_wait != 0) w_wait--;
-      else if (w_queue.size() != 0 &&
-               (!data_after_address || w_queue[0].address_done)) w_presented = 1'b1;
+      else if (w_queue.size() != 0 && (!data_after_address || w_queue[0].address_done))
+        w_presented = 1'b1;
     end
     vif.wvalid <= w_presented;
     if (w_presented) begin
@@ -281,14 +288,13 @@ class ils_axi_master;
     // write response
     if (b_fire) begin
       if (b_queue.size() == 0) begin
-        ils_tb_log::error($sformatf("AXI4 B response id %0d with no write outstanding",
-                                    vif.bid));
+        ils_tb_log::error($sformatf("AXI4 B response id %0d with no write outstanding", vif.bid));
       end else begin
         ils_axi_txn txn;
         txn = b_queue.pop_front();
         if (vif.bid != txn.id)
-          ils_tb_log::error($sformatf("AXI4 B id %0d, expected %0d for %s", vif.bid, txn.id,
-                                      txn.describe()));
+          ils_tb_log::error($sformatf(
+                            "AXI4 B id %0d, expected %0d for %s", vif.bid, txn.id, txn.describe()));
         if (!txn.data_done)
           ils_tb_log::error($sformatf("AXI4 B before the last W beat of %s", txn.describe()));
         txn.bresp      = vif.bresp;
@@ -328,11 +334,11 @@ class ils_axi_master;
         ils_axi_txn txn;
         txn = r_queue[0];
         if (vif.rid != txn.id)
-          ils_tb_log::error($sformatf("AXI4 R id %0d, expected %0d for %s", vif.rid, txn.id,
-                                      txn.describe()));
+          ils_tb_log::error($sformatf(
+                            "AXI4 R id %0d, expected %0d for %s", vif.rid, txn.id, txn.describe()));
         if (vif.rlast != (r_beat == int'(txn.len)))
-          ils_tb_log::error($sformatf("AXI4 RLAST %0d on beat %0d of %s", vif.rlast, r_beat,
-                                      txn.describe()));
+          ils_tb_log::error($sformatf(
+                            "AXI4 RLAST %0d on beat %0d of %s", vif.rlast, r_beat, txn.describe()));
         txn.data.push_back(vif.rdata);
         txn.rresp.push_back(vif.rresp);
         r_beat++;
@@ -354,24 +360,23 @@ class ils_axi_master;
 
   // Full-width INCR bursts over 32-bit words, split at 4 KiB and 256 beats.
   task write_words(bit [31:0] address, bit [31:0] words[$], output bit [1:0] worst);
-    ils_axi_txn posted[$];
-    int unsigned index;
-    bit [31:0] cursor;
+    ils_axi_txn         posted [$];
+    int unsigned        index;
+    bit          [31:0] cursor;
     index  = 0;
     cursor = address;
     worst  = AXI_RESP_OKAY;
     while (index < words.size()) begin
-      ils_axi_txn txn;
-      bit [31:0] beat_base;
-      int unsigned beats;
+      ils_axi_txn         txn;
+      bit          [31:0] beat_base;
+      int unsigned        beats;
       beat_base = (cursor / TB_AXI_BYTES) * TB_AXI_BYTES;
       beats     = 0;
-      txn       = make(1'b1, beat_base, 1, $clog2(TB_AXI_BYTES), AXI_BURST_INCR,
-                       rng.below(16));
+      txn       = make(1'b1, beat_base, 1, $clog2(TB_AXI_BYTES), AXI_BURST_INCR, rng.below(16));
       while (index < words.size() && beats < 256) begin
-        axi_data_t data;
-        axi_strb_t strb;
-        bit [31:0] here;
+        axi_data_t        data;
+        axi_strb_t        strb;
+        bit        [31:0] here;
         here = beat_base + beats * TB_AXI_BYTES;
         data = '0;
         strb = '0;
@@ -401,9 +406,9 @@ class ils_axi_master;
 
   task read_words(bit [31:0] address, int unsigned count, output bit [31:0] words[$],
                   output bit [1:0] worst);
-    ils_axi_txn posted[$];
-    bit [31:0] cursor;
-    bit [31:0] last;
+    ils_axi_txn        posted [$];
+    bit         [31:0] cursor;
+    bit         [31:0] last;
     worst  = AXI_RESP_OKAY;
     cursor = (address / TB_AXI_BYTES) * TB_AXI_BYTES;
     last   = address + count * 4;
@@ -414,8 +419,8 @@ class ils_axi_master;
         beats++;
         if (((cursor + beats * TB_AXI_BYTES) % 4096) == 0) break;
       end
-      posted.push_back(post(make(1'b0, cursor, beats, $clog2(TB_AXI_BYTES), AXI_BURST_INCR,
-                                 rng.below(16))));
+      posted.push_back(
+        post(make(1'b0, cursor, beats, $clog2(TB_AXI_BYTES), AXI_BURST_INCR, rng.below(16))));
       cursor += beats * TB_AXI_BYTES;
     end
     words.delete();
@@ -443,9 +448,9 @@ endclass
 
 class ils_axil_master;
   virtual ils_axil_if vif;
-  ils_tb_rng rng;
-  int unsigned delay_max   = 3;
-  int unsigned timeout     = 200;
+  ils_tb_rng          rng;
+  int unsigned        delay_max = 3;
+  int unsigned        timeout   = 200;
 
   function new(virtual ils_axil_if vif, ils_tb_rng rng);
     this.vif = vif;
@@ -472,9 +477,9 @@ class ils_axil_master;
     int unsigned w_wait;
     int unsigned b_wait;
     int unsigned waited;
-    bit aw_open;
-    bit w_open;
-    bit b_open;
+    bit          aw_open;
+    bit          w_open;
+    bit          b_open;
     aw_wait = rng.below(delay_max + 1);
     w_wait  = rng.below(delay_max + 1);
     b_wait  = rng.below(delay_max + 1);
@@ -513,8 +518,8 @@ class ils_axil_master;
     int unsigned ar_wait;
     int unsigned r_wait;
     int unsigned waited;
-    bit ar_open;
-    bit r_open;
+    bit          ar_open;
+    bit          r_open;
     ar_wait = rng.below(delay_max + 1);
     r_wait  = rng.below(delay_max + 1);
     ar_open = 1'b1;

@@ -31,14 +31,14 @@ class ils_tb_directed extends ils_tb_test;
 
   function void fill_f32(int unsigned first, int unsigned count);
     for (int unsigned lane = 0; lane < TB_LANES; lane++)
-      for (int unsigned addr32 = first; addr32 < first + count; addr32++)
-        env.dmem_image[lane][addr32] = random_f32();
+    for (int unsigned addr32 = first; addr32 < first + count; addr32++)
+    env.dmem_image[lane][addr32] = random_f32();
   endfunction
 
   function void fill_f16(int unsigned first, int unsigned count);
     for (int unsigned lane = 0; lane < TB_LANES; lane++)
-      for (int unsigned addr32 = first; addr32 < first + count; addr32++)
-        env.dmem_image[lane][addr32] = {random_f16(), random_f16()};
+    for (int unsigned addr32 = first; addr32 < first + count; addr32++)
+    env.dmem_image[lane][addr32] = {random_f16(), random_f16()};
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -49,7 +49,7 @@ class ils_tb_directed extends ils_tb_test;
   function void emit_load_inputs(int unsigned count, int unsigned first = 0, bit settle = 1'b1);
     void'(code.emit(asm::seta(7, AFIELD_PTR, input_base + 2 * first)));
     for (int unsigned i = 0; i < count; i++)
-      void'(code.emit(.ls(asm::mem(L_LD64, first + i, 7, AMODE_POSTIMM, 2))));
+    void'(code.emit(.ls(asm::mem(L_LD64, first + i, 7, AMODE_POSTIMM, 2))));
     if (settle) code.nops(LAT_LS);
   endfunction
 
@@ -87,8 +87,7 @@ class ils_tb_directed extends ils_tb_test;
     run_state_e state;
     env.read_state(state);
     if (state != wanted)
-      ils_tb_log::error($sformatf("%s: STATUS %s, expected %s", when, state.name(),
-                                  wanted.name()));
+      ils_tb_log::error($sformatf("%s: STATUS %s, expected %s", when, state.name(), wanted.name()));
   endtask
 
   // waits until the core has issued count bundles
@@ -96,8 +95,9 @@ class ils_tb_directed extends ils_tb_test;
     for (int unsigned i = 0; i < limit && ils_monitor_hub::issues.size() < count; i++)
       env.clocks(1);
     if (ils_monitor_hub::issues.size() < count)
-      ils_tb_log::error($sformatf("only %0d bundles issued, waited for %0d",
-                                  ils_monitor_hub::issues.size(), count));
+      ils_tb_log::error(
+        $sformatf("only %0d bundles issued, waited for %0d", ils_monitor_hub::issues.size(), count
+        ));
   endtask
 
   // A long program of nested loops that stores as it goes.

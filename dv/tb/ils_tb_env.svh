@@ -6,37 +6,37 @@
 // Register map
 // ---------------------------------------------------------------------------
 
-localparam bit [11:0] REG_ID              = 12'h000;
-localparam bit [11:0] REG_CONFIG          = 12'h004;
-localparam bit [11:0] REG_CONTROL         = 12'h008;
-localparam bit [11:0] REG_START_PC        = 12'h00C;
-localparam bit [11:0] REG_STATUS          = 12'h010;
-localparam bit [11:0] REG_FAULT           = 12'h014;
-localparam bit [11:0] REG_PC              = 12'h018;
-localparam bit [11:0] REG_BREAK           = 12'h01C;
-localparam bit [11:0] REG_IRQ_STATUS      = 12'h020;
-localparam bit [11:0] REG_IRQ_ENABLE      = 12'h024;
-localparam bit [11:0] REG_SNAPSHOT        = 12'h030;
-localparam bit [11:0] REG_FLAGS           = 12'h040;
-localparam bit [11:0] REG_SEM             = 12'h080;
-localparam bit [11:0] REG_SEM_ADD         = 12'h084;
-localparam bit [11:0] REG_SEM_SUB         = 12'h088;
-localparam bit [11:0] REG_CYCLES          = 12'h100;
-localparam bit [11:0] REG_BUNDLES         = 12'h108;
-localparam bit [11:0] REG_STALL_EMPTY     = 12'h110;
-localparam bit [11:0] REG_STALL_OPERAND   = 12'h118;
-localparam bit [11:0] REG_STALL_ORDER     = 12'h120;
-localparam bit [11:0] REG_STALL_MEMORY    = 12'h128;
+localparam bit [11:0] REG_ID = 12'h000;
+localparam bit [11:0] REG_CONFIG = 12'h004;
+localparam bit [11:0] REG_CONTROL = 12'h008;
+localparam bit [11:0] REG_START_PC = 12'h00C;
+localparam bit [11:0] REG_STATUS = 12'h010;
+localparam bit [11:0] REG_FAULT = 12'h014;
+localparam bit [11:0] REG_PC = 12'h018;
+localparam bit [11:0] REG_BREAK = 12'h01C;
+localparam bit [11:0] REG_IRQ_STATUS = 12'h020;
+localparam bit [11:0] REG_IRQ_ENABLE = 12'h024;
+localparam bit [11:0] REG_SNAPSHOT = 12'h030;
+localparam bit [11:0] REG_FLAGS = 12'h040;
+localparam bit [11:0] REG_SEM = 12'h080;
+localparam bit [11:0] REG_SEM_ADD = 12'h084;
+localparam bit [11:0] REG_SEM_SUB = 12'h088;
+localparam bit [11:0] REG_CYCLES = 12'h100;
+localparam bit [11:0] REG_BUNDLES = 12'h108;
+localparam bit [11:0] REG_STALL_EMPTY = 12'h110;
+localparam bit [11:0] REG_STALL_OPERAND = 12'h118;
+localparam bit [11:0] REG_STALL_ORDER = 12'h120;
+localparam bit [11:0] REG_STALL_MEMORY = 12'h128;
 localparam bit [11:0] REG_STALL_SEMAPHORE = 12'h130;
-localparam bit [11:0] REG_COMPUTE_OPS     = 12'h138;
+localparam bit [11:0] REG_COMPUTE_OPS = 12'h138;
 
-localparam bit [31:0] CMD_START  = 32'h01;
-localparam bit [31:0] CMD_HALT   = 32'h02;
+localparam bit [31:0] CMD_START = 32'h01;
+localparam bit [31:0] CMD_HALT = 32'h02;
 localparam bit [31:0] CMD_RESUME = 32'h04;
-localparam bit [31:0] CMD_STEP   = 32'h08;
-localparam bit [31:0] CMD_ABORT  = 32'h10;
+localparam bit [31:0] CMD_STEP = 32'h08;
+localparam bit [31:0] CMD_ABORT = 32'h10;
 
-localparam bit [31:0] ID_VALUE   = 32'h494C_5356;
+localparam bit [31:0] ID_VALUE = 32'h494C_5356;
 
 localparam bit [31:0] DMEM_BYTES = TB_LANES * TB_DMEM_WORDS * 8;
 
@@ -56,19 +56,18 @@ typedef struct {
 // ---------------------------------------------------------------------------
 
 class ils_tb_env;
-  virtual ils_axi_if #(.DATA_W(TB_AXI_DATA_W)) axi_vif;
-  virtual ils_axil_if axil_vif;
-  virtual ils_tb_reset_if reset_vif;
-  ils_tb_rng      rng;
-  ils_axi_master  axi;
-  ils_axil_master axil;
+  virtual ils_axi_if #(.DATA_W(TB_AXI_DATA_W))        axi_vif;
+  virtual ils_axil_if                                 axil_vif;
+  virtual ils_tb_reset_if                             reset_vif;
+  ils_tb_rng                                          rng;
+  ils_axi_master                                      axi;
+  ils_axil_master                                     axil;
 
   // host view of data memory, 32-bit units per lane
-  bit [31:0]      dmem_image[TB_LANES][TB_DMEM_WORDS*2];
+  bit                                          [31:0] dmem_image[TB_LANES][TB_DMEM_WORDS*2];
 
-  function new(virtual ils_axi_if #(.DATA_W(TB_AXI_DATA_W)) axi_vif,
-               virtual ils_axil_if axil_vif, virtual ils_tb_reset_if reset_vif,
-               bit [63:0] seed);
+  function new(virtual ils_axi_if #(.DATA_W(TB_AXI_DATA_W)) axi_vif, virtual ils_axil_if axil_vif,
+               virtual ils_tb_reset_if reset_vif, bit [63:0] seed);
     ils_tb_rng axi_rng;
     ils_tb_rng axil_rng;
     this.axi_vif   = axi_vif;
@@ -110,8 +109,10 @@ class ils_tb_env;
     bit [1:0] resp;
     axil.write(address, data, resp);
     if (resp !== expect_resp)
-      ils_tb_log::error($sformatf("register write 0x%03x = 0x%08x answered %b, expected %b",
-                                  address, data, resp, expect_resp));
+      ils_tb_log::error(
+        $sformatf(
+        "register write 0x%03x = 0x%08x answered %b, expected %b", address, data, resp, expect_resp
+        ));
   endtask
 
   task reg_read(bit [11:0] address, output bit [31:0] data,
@@ -119,8 +120,8 @@ class ils_tb_env;
     bit [1:0] resp;
     axil.read(address, data, resp);
     if (resp !== expect_resp)
-      ils_tb_log::error($sformatf("register read 0x%03x answered %b, expected %b", address, resp,
-                                  expect_resp));
+      ils_tb_log::error(
+        $sformatf("register read 0x%03x answered %b, expected %b", address, resp, expect_resp));
   endtask
 
   task reg_expect(bit [11:0] address, bit [31:0] expected, string what,
@@ -128,8 +129,8 @@ class ils_tb_env;
     bit [31:0] data;
     reg_read(address, data);
     if ((data & mask) != (expected & mask))
-      ils_tb_log::error($sformatf("%s reads 0x%08x, expected 0x%08x (mask 0x%08x)", what, data,
-                                  expected, mask));
+      ils_tb_log::error(
+        $sformatf("%s reads 0x%08x, expected 0x%08x (mask 0x%08x)", what, data, expected, mask));
   endtask
 
   task read_state(output run_state_e state);
@@ -139,9 +140,9 @@ class ils_tb_env;
   endtask
 
   task read_counters(output counters_t counters);
-    bit [31:0] low;
-    bit [31:0] high;
-    longint values[8];
+    bit     [31:0] low;
+    bit     [31:0] high;
+    longint        values[8];
     reg_write(REG_SNAPSHOT, 32'h1);
     for (int unsigned i = 0; i < 8; i++) begin
       reg_read(REG_CYCLES + 12'(8 * i), low);
@@ -159,10 +160,20 @@ class ils_tb_env;
   endtask
 
   function string counters_text(counters_t counters);
-    return $sformatf({"cycles %0d bundles %0d empty %0d operand %0d order %0d memory %0d",
-                      " semaphore %0d compute %0d"}, counters.cycles, counters.bundles,
-                     counters.stall_empty, counters.stall_operand, counters.stall_order,
-                     counters.stall_memory, counters.stall_semaphore, counters.compute_ops);
+    return $sformatf(
+      {
+        "cycles %0d bundles %0d empty %0d operand %0d order %0d memory %0d",
+        " semaphore %0d compute %0d"
+      },
+      counters.cycles,
+      counters.bundles,
+      counters.stall_empty,
+      counters.stall_operand,
+      counters.stall_order,
+      counters.stall_memory,
+      counters.stall_semaphore,
+      counters.compute_ops
+    );
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -177,43 +188,52 @@ class ils_tb_env;
   function void image_words(bit [31:0] first, bit [31:0] last, ref bit [31:0] words[$]);
     words.delete();
     for (bit [31:0] address = first; address < last; address += 4)
-      words.push_back(dmem_image[dmem_lane_of(address)][dmem_addr32_of(address)]);
+    words.push_back(dmem_image[dmem_lane_of(address)][dmem_addr32_of(address)]);
   endfunction
 
   task load_dmem(bit [31:0] first = 0, bit [31:0] last = DMEM_BYTES);
     bit [31:0] words[$];
-    bit [1:0]  resp;
+    bit [ 1:0] resp;
     image_words(first, last, words);
     axi.write_words(first, words, resp);
-    if (resp !== AXI_RESP_OKAY)
-      ils_tb_log::error($sformatf("data memory load answered %b", resp));
+    if (resp !== AXI_RESP_OKAY) ils_tb_log::error($sformatf("data memory load answered %b", resp));
   endtask
 
   // compares data memory with the image, or with the model where given
   task check_dmem(ils_model_pkg::ils_model model, bit [31:0] first = 0,
                   bit [31:0] last = DMEM_BYTES);
-    bit [31:0] words[$];
-    bit [1:0]  resp;
-    int unsigned bad;
+    bit          [31:0] words[$];
+    bit          [ 1:0] resp;
+    int unsigned        bad;
     axi.read_words(first, (last - first) / 4, words, resp);
     if (resp !== AXI_RESP_OKAY) ils_tb_log::error($sformatf("data memory read answered %b", resp));
     bad = 0;
     foreach (words[i]) begin
       bit [31:0] address;
       bit [31:0] expected;
-      address  = first + 4 * i;
-      expected = model != null ? model.dmem_read32(dmem_lane_of(address), dmem_addr32_of(address))
-                               : dmem_image[dmem_lane_of(address)][dmem_addr32_of(address)];
+      address = first + 4 * i;
+      expected = model != null ? model.dmem_read32(dmem_lane_of(address), dmem_addr32_of(address)) :
+        dmem_image[dmem_lane_of(address)][dmem_addr32_of(address)];
       if (words[i] != expected && bad++ < 4)
-        ils_tb_log::error($sformatf("data memory lane %0d word32 0x%0x reads 0x%08x, expected %s",
-                                    dmem_lane_of(address), dmem_addr32_of(address), words[i],
-                                    $sformatf("0x%08x", expected)));
+        ils_tb_log::error($sformatf(
+                          "data memory lane %0d word32 0x%0x reads 0x%08x, expected %s",
+                          dmem_lane_of(
+                            address
+                          ),
+                          dmem_addr32_of(
+                            address
+                          ),
+                          words[i],
+                          $sformatf(
+                            "0x%08x", expected
+                          )
+                          ));
     end
   endtask
 
   task load_program(ils_tb_program code, bit [31:0] first = 0, int unsigned count = PMEM_DEPTH);
     bit [31:0] words[$];
-    bit [1:0]  resp;
+    bit [ 1:0] resp;
     for (int unsigned pc = first; pc < first + count; pc++)
       for (int unsigned unit = 0; unit < 4; unit++) words.push_back(code.image[pc][unit*32+:32]);
     axi.write_words(PMEM_BASE + first * 16, words, resp);

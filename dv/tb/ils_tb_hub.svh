@@ -9,8 +9,8 @@ typedef enum int {
 } write_source_e;
 
 typedef struct {
-  longint      cycle;
-  bit [10:0]   pc;
+  longint    cycle;
+  bit [10:0] pc;
 } issue_event_t;
 
 typedef struct {
@@ -41,13 +41,13 @@ typedef struct {
 // The monitors call these from their clocked blocks. The cycle number moves
 // on the falling edge, so every monitor sees the same value at a rising edge.
 class ils_monitor_hub;
-  static longint        cycle = 0;
-  static bit            armed = 1'b0;
+  static longint        cycle      = 0;
+  static bit            armed      = 1'b0;
   static issue_event_t  issues[$];
   static write_event_t  writes[$];
-  static flag_event_t   flags[$];
+  static flag_event_t   flags [$];
   static memory_event_t stores[$];
-  static memory_event_t loads[$];
+  static memory_event_t loads [$];
 
   static function void clear();
     issues.delete();

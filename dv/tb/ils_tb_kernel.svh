@@ -2,15 +2,15 @@
 // ils_tb_kernel.svh : Inversion kernel on the core through AXI4
 // =============================================================================
 
-localparam int unsigned KERNEL_CASES            = 1024;
-localparam string       KERNEL_CASES_DEFAULT    = "dv/tests/cases/mmse_gram_1024.txt";
-localparam real         KERNEL_CYCLES_REQUIRED  = (TB_LANES >= 16) ? 3.5 : 13.0;
-localparam real         KERNEL_COMPUTE_REQUIRED = 0.70;
+localparam int unsigned KERNEL_CASES = 1024;
+localparam string KERNEL_CASES_DEFAULT = "dv/tests/cases/mmse_gram_1024.txt";
+localparam real KERNEL_CYCLES_REQUIRED = (TB_LANES >= 16) ? 3.5 : 13.0;
+localparam real KERNEL_COMPUTE_REQUIRED = 0.70;
 
 class ils_test_kernel extends ils_tb_test;
   ils_kernel_pkg::ils_kernel      kernel;
-  ils_kernel_pkg::kernel_input_t  cases[$];
-  ils_kernel_pkg::kernel_output_t results[$];
+  ils_kernel_pkg::kernel_input_t  cases          [$];
+  ils_kernel_pkg::kernel_output_t results        [$];
   string                          cases_path;
   string                          outputs_path;
   string                          target;
@@ -18,12 +18,12 @@ class ils_test_kernel extends ils_tb_test;
   int unsigned                    batches;
 
   // totals over all batches
-  counters_t total;
-  longint    host_cycles;
-  longint    read_beats;
-  longint    run_read_beats;
-  bit        host_active;
-  bit        core_running;
+  counters_t                      total;
+  longint                         host_cycles;
+  longint                         read_beats;
+  longint                         run_read_beats;
+  bit                             host_active;
+  bit                             core_running;
 
   function new(string name, bit [63:0] seed, ils_tb_env env);
     super.new(name, seed, env);
@@ -50,13 +50,27 @@ class ils_test_kernel extends ils_tb_test;
       return 1'b0;
     end
     line_number = 0;
-    while ($fgets(line, fd) != 0) begin
+    while ($fgets(
+      line, fd
+    ) != 0) begin
       ils_kernel_pkg::kernel_input_t words;
-      int fields;
+      int                            fields;
       line_number++;
       if (line.len() > 0 && line[0] == "#") continue;
-      fields = $sscanf(line, "%h %h %h %h %h %h %h %h %h %h", words[0], words[1], words[2],
-                       words[3], words[4], words[5], words[6], words[7], words[8], words[9]);
+      fields = $sscanf(
+        line,
+        "%h %h %h %h %h %h %h %h %h %h",
+        words[0],
+        words[1],
+        words[2],
+        words[3],
+        words[4],
+        words[5],
+        words[6],
+        words[7],
+        words[8],
+        words[9]
+      );
       if (fields != ils_kernel_pkg::KERNEL_ENTRIES) begin
         ils_tb_log::error($sformatf("%s line %0d: unparsed", cases_path, line_number));
         $fclose(fd);
@@ -66,8 +80,8 @@ class ils_test_kernel extends ils_tb_test;
     end
     $fclose(fd);
     if (cases.size() != KERNEL_CASES) begin
-      ils_tb_log::error($sformatf("%s: %0d matrices, expected %0d", cases_path, cases.size(),
-                                  KERNEL_CASES));
+      ils_tb_log::error($sformatf(
+                        "%s: %0d matrices, expected %0d", cases_path, cases.size(), KERNEL_CASES));
       return 1'b0;
     end
     return 1'b1;
@@ -84,7 +98,7 @@ class ils_test_kernel extends ils_tb_test;
       string line;
       line = "";
       foreach (results[m][entry])
-        line = {line, (entry == 0) ? "" : " ", $sformatf("%016h", results[m][entry])};
+      line = {line, (entry == 0) ? "" : " ", $sformatf("%016h", results[m][entry])};
       $fdisplay(fd, "%s", line);
     end
     $fclose(fd);
@@ -109,8 +123,14 @@ class ils_test_kernel extends ils_tb_test;
       ils_tb_log::error($sformatf("kernel layout for %0d matrices: %s", batch_size, problem));
       return 1'b0;
     end
-    ils_tb_log::info($sformatf("%0d matrices in %0d batches of %0d (capacity %0d), %0d per lane",
-                               cases.size(), batches, batch_size, capacity, kernel.per_lane));
+    ils_tb_log::info($sformatf(
+                     "%0d matrices in %0d batches of %0d (capacity %0d), %0d per lane",
+                     cases.size(),
+                     batches,
+                     batch_size,
+                     capacity,
+                     kernel.per_lane
+                     ));
     return 1'b1;
   endfunction
 
@@ -145,17 +165,17 @@ class ils_test_kernel extends ils_tb_test;
   // ---------------------------------------------------------------------------
 
   task run_batch(int unsigned index);
-    ils_kernel_pkg::kernel_input_t  batch[$];
-    ils_kernel_pkg::kernel_image_t  inputs;
-    ils_kernel_pkg::kernel_image_t  outputs;
-    ils_kernel_pkg::kernel_output_t batch_results[$];
-    int unsigned first;
-    int unsigned count;
-    bit [31:0]   low;
-    bit [31:0]   high;
-    bit [31:0]   words[$];
-    bit [1:0]    resp;
-    int unsigned bad;
+    ils_kernel_pkg::kernel_input_t         batch        [$];
+    ils_kernel_pkg::kernel_image_t         inputs;
+    ils_kernel_pkg::kernel_image_t         outputs;
+    ils_kernel_pkg::kernel_output_t        batch_results[$];
+    int unsigned                           first;
+    int unsigned                           count;
+    bit                             [31:0] low;
+    bit                             [31:0] high;
+    bit                             [31:0] words        [$];
+    bit                             [ 1:0] resp;
+    int unsigned                           bad;
 
     first = index * batch_size;
     count = (cases.size() - first < batch_size) ? cases.size() - first : batch_size;
@@ -182,8 +202,9 @@ class ils_test_kernel extends ils_tb_test;
     if (resp !== AXI_RESP_OKAY)
       ils_tb_log::error($sformatf("batch %0d: output read answered %b", index, resp));
     if (words.size() != (high - low) / 4)
-      ils_tb_log::error($sformatf("batch %0d: %0d output words read, expected %0d", index,
-                                  words.size(), (high - low) / 4));
+      ils_tb_log::error(
+        $sformatf(
+        "batch %0d: %0d output words read, expected %0d", index, words.size(), (high - low) / 4));
 
     // Scoreboard, end state and counters. The register checks are left out
     // of the host-flow cycles.
@@ -192,35 +213,49 @@ class ils_test_kernel extends ils_tb_test;
     host_active = 1'b1;
 
     // host view against the model
-    outputs = new[TB_LANES];
+    outputs     = new[TB_LANES];
     foreach (outputs[lane]) outputs[lane] = new[kernel.output_words()];
     bad = 0;
     foreach (words[i]) begin
-      bit [31:0]   address;
-      int unsigned lane;
-      int unsigned addr32;
-      address = low + 4 * i;
-      lane    = dmem_lane_of(address);
-      addr32  = dmem_addr32_of(address);
+      bit          [31:0] address;
+      int unsigned        lane;
+      int unsigned        addr32;
+      address                                  = low + 4 * i;
+      lane                                     = dmem_lane_of(address);
+      addr32                                   = dmem_addr32_of(address);
       outputs[lane][addr32-kernel.output_base] = words[i];
       if (words[i] != model.dmem_read32(lane, addr32) && bad++ < 4)
-        ils_tb_log::error($sformatf("batch %0d: lane %0d word32 0x%0x reads 0x%08x, model 0x%08x",
-                                    index, lane, addr32, words[i],
-                                    model.dmem_read32(lane, addr32)));
+        ils_tb_log::error($sformatf(
+                          "batch %0d: lane %0d word32 0x%0x reads 0x%08x, model 0x%08x",
+                          index,
+                          lane,
+                          addr32,
+                          words[i],
+                          model.dmem_read32(
+                            lane, addr32
+                          )
+                          ));
     end
     kernel.read_outputs(outputs, batch_results);
     for (int unsigned m = 0; m < count; m++) results.push_back(batch_results[m]);
 
-    total.cycles          += counters.cycles;
-    total.bundles         += counters.bundles;
-    total.stall_empty     += counters.stall_empty;
-    total.stall_operand   += counters.stall_operand;
-    total.stall_order     += counters.stall_order;
-    total.stall_memory    += counters.stall_memory;
+    total.cycles += counters.cycles;
+    total.bundles += counters.bundles;
+    total.stall_empty += counters.stall_empty;
+    total.stall_operand += counters.stall_operand;
+    total.stall_order += counters.stall_order;
+    total.stall_memory += counters.stall_memory;
     total.stall_semaphore += counters.stall_semaphore;
-    total.compute_ops     += counters.compute_ops;
-    ils_tb_log::info($sformatf("batch %0d, matrices %0d to %0d: %s", index, first,
-                               first + count - 1, env.counters_text(counters)));
+    total.compute_ops += counters.compute_ops;
+    ils_tb_log::info($sformatf(
+                     "batch %0d, matrices %0d to %0d: %s",
+                     index,
+                     first,
+                     first + count - 1,
+                     env.counters_text(
+                       counters
+                     )
+                     ));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -232,11 +267,11 @@ class ils_test_kernel extends ils_tb_test;
   endfunction
 
   function void report_figures();
-    real per_inversion;
-    real host_per_inversion;
-    real compute_use;
-    real read_use;
-    real run_read_use;
+    real   per_inversion;
+    real   host_per_inversion;
+    real   compute_use;
+    real   read_use;
+    real   run_read_use;
     string label;
     if (total.cycles == 0 || host_cycles == 0) begin
       ils_tb_log::error("no cycles counted, so no figures");
@@ -249,14 +284,15 @@ class ils_test_kernel extends ils_tb_test;
     read_use           = real'(read_beats) / real'(host_cycles);
     run_read_use       = real'(run_read_beats) / real'(total.cycles);
 
-    $display("%s %0d matrices, %0d batches of %0d, %0d bundles per loop pass", label,
-             cases.size(), batches, batch_size, kernel.body_length);
+    $display("%s %0d matrices, %0d batches of %0d, %0d bundles per loop pass", label, cases.size(),
+             batches, batch_size, kernel.body_length);
     $display("%s %s", label, env.counters_text(total));
     $display("%s cycles per inversion %0.2f, required %0.1f or fewer: %s", label, per_inversion,
              KERNEL_CYCLES_REQUIRED, verdict(per_inversion <= KERNEL_CYCLES_REQUIRED));
     $display("%s compute-slot utilization %0.1f%% (COMPUTE_OPS / (2 x CYCLES)), %s: %s", label,
-             100.0 * compute_use, $sformatf("required %0.0f%% or more", 100.0 *
-             KERNEL_COMPUTE_REQUIRED), verdict(compute_use >= KERNEL_COMPUTE_REQUIRED));
+             100.0 * compute_use, $sformatf("required %0.0f%% or more",
+                                            100.0 * KERNEL_COMPUTE_REQUIRED), verdict(
+             compute_use >= KERNEL_COMPUTE_REQUIRED));
     $display("%s read-channel utilization %0.1f%% while running (%0d R beats in %0d cycles)",
              label, 100.0 * run_read_use, run_read_beats, total.cycles);
     $display("%s read-channel utilization %0.1f%% over the host flow (%0d R beats in %0d cycles)",
@@ -287,7 +323,7 @@ class ils_test_kernel extends ils_tb_test;
     env.axi.rready_percent    = 100;
 
     // program, loaded once
-    bundles = kernel.build_program();
+    bundles                   = kernel.build_program();
     if (kernel.start_pc + bundles.size() > PMEM_DEPTH) begin
       ils_tb_log::error($sformatf("kernel of %0d bundles does not fit", bundles.size()));
       return;

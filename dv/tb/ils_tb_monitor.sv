@@ -16,37 +16,37 @@ module ils_tb_lane_monitor
   input logic [LANE_IDX_W-1:0] lane_index,
 
   // register file write ports
-  input logic                  vrf_ls_we,
-  input logic [VREG_W-1:0]     vrf_ls_waddr,
-  input logic [VDATA_W-1:0]    vrf_ls_wdata,
-  input logic                  vrf_slot0_we,
-  input logic [VREG_W-1:0]     vrf_slot0_waddr,
-  input logic [VDATA_W-1:0]    vrf_slot0_wdata,
-  input logic                  vrf_slot1_we,
-  input logic [VREG_W-1:0]     vrf_slot1_waddr,
-  input logic [VDATA_W-1:0]    vrf_slot1_wdata,
+  input logic               vrf_ls_we,
+  input logic [ VREG_W-1:0] vrf_ls_waddr,
+  input logic [VDATA_W-1:0] vrf_ls_wdata,
+  input logic               vrf_slot0_we,
+  input logic [ VREG_W-1:0] vrf_slot0_waddr,
+  input logic [VDATA_W-1:0] vrf_slot0_wdata,
+  input logic               vrf_slot1_we,
+  input logic [ VREG_W-1:0] vrf_slot1_waddr,
+  input logic [VDATA_W-1:0] vrf_slot1_wdata,
 
   // accumulator write ports
-  input logic                  acc_slot0_we,
-  input logic [ACC_W-1:0]      acc_slot0_index,
-  input logic [VDATA_W-1:0]    acc_slot0_wdata,
-  input logic                  acc_slot1_we,
-  input logic [ACC_W-1:0]      acc_slot1_index,
-  input logic [VDATA_W-1:0]    acc_slot1_wdata,
+  input logic               acc_slot0_we,
+  input logic [  ACC_W-1:0] acc_slot0_index,
+  input logic [VDATA_W-1:0] acc_slot0_wdata,
+  input logic               acc_slot1_we,
+  input logic [  ACC_W-1:0] acc_slot1_index,
+  input logic [VDATA_W-1:0] acc_slot1_wdata,
 
   // flag contributions
-  input logic                  flags_slot0_valid,
-  input flags_t                flags_slot0,
-  input logic                  flags_slot1_valid,
-  input flags_t                flags_slot1,
+  input logic   flags_slot0_valid,
+  input flags_t flags_slot0,
+  input logic   flags_slot1_valid,
+  input flags_t flags_slot1,
 
   // data memory core port
   input logic                  dmem_req,
   input logic                  dmem_we,
-  input logic [ROW_W-1:0]      dmem_row,
+  input logic [     ROW_W-1:0] dmem_row,
   input logic [SUB_BANK_W-1:0] dmem_sub,
-  input logic [1:0]            dmem_mask,
-  input logic [VDATA_W-1:0]    dmem_data
+  input logic [           1:0] dmem_mask,
+  input logic [   VDATA_W-1:0] dmem_data
 );
 
   import ils_tb_pkg::*;
@@ -81,28 +81,36 @@ module ils_tb_lane_monitor
   end
 
   // Writes to one register land in different cycles.
-  a_vrf_ls_slot0_distinct: assert property (
+  a_vrf_ls_slot0_distinct :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     vrf_ls_we && vrf_slot0_we |-> vrf_ls_waddr != vrf_slot0_waddr
-  ) else ils_tb_log::error($sformatf("lane %0d: v%0d written by two ports at once", lane_index,
-                                     vrf_ls_waddr));
+  )
+  else
+    ils_tb_log::error($sformatf(
+                      "lane %0d: v%0d written by two ports at once", lane_index, vrf_ls_waddr));
 
-  a_vrf_ls_slot1_distinct: assert property (
+  a_vrf_ls_slot1_distinct :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     vrf_ls_we && vrf_slot1_we |-> vrf_ls_waddr != vrf_slot1_waddr
-  ) else ils_tb_log::error($sformatf("lane %0d: v%0d written by two ports at once", lane_index,
-                                     vrf_ls_waddr));
+  )
+  else
+    ils_tb_log::error($sformatf(
+                      "lane %0d: v%0d written by two ports at once", lane_index, vrf_ls_waddr));
 
-  a_vrf_slot0_slot1_distinct: assert property (
+  a_vrf_slot0_slot1_distinct :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
     vrf_slot0_we && vrf_slot1_we |-> vrf_slot0_waddr != vrf_slot1_waddr
-  ) else ils_tb_log::error($sformatf("lane %0d: v%0d written by two ports at once", lane_index,
-                                     vrf_slot0_waddr));
+  )
+  else
+    ils_tb_log::error($sformatf(
+                      "lane %0d: v%0d written by two ports at once", lane_index, vrf_slot0_waddr));
 
-  a_store_mask: assert property (
-    @(posedge clk) disable iff (!rst_n)
-    dmem_req && dmem_we |-> dmem_mask != 2'b00
-  ) else ils_tb_log::error($sformatf("lane %0d: store with no half enabled", lane_index));
+  a_store_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) dmem_req && dmem_we |-> dmem_mask != 2'b00)
+  else ils_tb_log::error($sformatf("lane %0d: store with no half enabled", lane_index));
 
 endmodule
 
@@ -136,73 +144,105 @@ module ils_tb_host_checker
 #(
   parameter int unsigned AXI_DATA_W = 512
 ) (
-  input logic                     clk,
-  input logic                     rst_n,
+  input logic clk,
+  input logic rst_n,
 
-  input logic                     s_axi_awready,
-  input logic                     s_axi_wready,
-  input logic [AXI_ID_W-1:0]      s_axi_bid,
-  input logic [1:0]               s_axi_bresp,
-  input logic                     s_axi_bvalid,
-  input logic                     s_axi_bready,
-  input logic                     s_axi_arready,
-  input logic [AXI_ID_W-1:0]      s_axi_rid,
-  input logic [AXI_DATA_W-1:0]    s_axi_rdata,
-  input logic [1:0]               s_axi_rresp,
-  input logic                     s_axi_rlast,
-  input logic                     s_axi_rvalid,
-  input logic                     s_axi_rready,
+  input logic                  s_axi_awready,
+  input logic                  s_axi_wready,
+  input logic [  AXI_ID_W-1:0] s_axi_bid,
+  input logic [           1:0] s_axi_bresp,
+  input logic                  s_axi_bvalid,
+  input logic                  s_axi_bready,
+  input logic                  s_axi_arready,
+  input logic [  AXI_ID_W-1:0] s_axi_rid,
+  input logic [AXI_DATA_W-1:0] s_axi_rdata,
+  input logic [           1:0] s_axi_rresp,
+  input logic                  s_axi_rlast,
+  input logic                  s_axi_rvalid,
+  input logic                  s_axi_rready,
 
-  input logic                     s_axil_awready,
-  input logic                     s_axil_wready,
-  input logic [1:0]               s_axil_bresp,
-  input logic                     s_axil_bvalid,
-  input logic                     s_axil_bready,
-  input logic                     s_axil_arready,
-  input logic [AXIL_DATA_W-1:0]   s_axil_rdata,
-  input logic [1:0]               s_axil_rresp,
-  input logic                     s_axil_rvalid,
-  input logic                     s_axil_rready
+  input logic                   s_axil_awready,
+  input logic                   s_axil_wready,
+  input logic [            1:0] s_axil_bresp,
+  input logic                   s_axil_bvalid,
+  input logic                   s_axil_bready,
+  input logic                   s_axil_arready,
+  input logic [AXIL_DATA_W-1:0] s_axil_rdata,
+  input logic [            1:0] s_axil_rresp,
+  input logic                   s_axil_rvalid,
+  input logic                   s_axil_rready
 );
 
   // quiet in reset
   logic [9:0] host_handshake;
 
-  assign host_handshake = {s_axi_awready, s_axi_wready, s_axi_bvalid, s_axi_arready,
-                           s_axi_rvalid, s_axil_awready, s_axil_wready, s_axil_bvalid,
-                           s_axil_arready, s_axil_rvalid};
+  assign host_handshake = {
+    s_axi_awready,
+    s_axi_wready,
+    s_axi_bvalid,
+    s_axi_arready,
+    s_axi_rvalid,
+    s_axil_awready,
+    s_axil_wready,
+    s_axil_bvalid,
+    s_axil_arready,
+    s_axil_rvalid
+  };
 
   // The first edge is left out. Flops whose reset net starts low in a
   // two-state simulation see no falling edge and clear only at that edge.
   always @(posedge clk) begin
     if (!rst_n && ils_tb_pkg::ils_monitor_hub::cycle >= 1 && host_handshake != '0)
-      ils_tb_pkg::ils_tb_log::error($sformatf({"host port ready or valid high in reset",
-                                               " (AXI4 aw w b ar r, AXI4-Lite aw w b ar r: %b)"},
-                                              host_handshake));
+      ils_tb_pkg::ils_tb_log::error($sformatf(
+                                    {
+                                      "host port ready or valid high in reset",
+                                      " (AXI4 aw w b ar r, AXI4-Lite aw w b ar r: %b)"
+                                    },
+                                    host_handshake
+                                    ));
   end
 
   // responses held until taken
-  a_axi_b_hold: assert property (
+  a_axi_b_hold :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
-    s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(s_axi_bid) && $stable(s_axi_bresp)
-  ) else ils_tb_pkg::ils_tb_log::error("AXI4 B changed before BREADY");
+    s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
+    s_axi_bid
+  ) && $stable(
+    s_axi_bresp
+  ))
+  else ils_tb_pkg::ils_tb_log::error("AXI4 B changed before BREADY");
 
-  a_axi_r_hold: assert property (
+  a_axi_r_hold :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
-    s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(s_axi_rid) &&
-                                      $stable(s_axi_rdata) && $stable(s_axi_rresp) &&
-                                      $stable(s_axi_rlast)
-  ) else ils_tb_pkg::ils_tb_log::error("AXI4 R changed before RREADY");
+    s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(
+    s_axi_rid
+  ) && $stable(
+    s_axi_rdata
+  ) && $stable(
+    s_axi_rresp
+  ) && $stable(
+    s_axi_rlast
+  ))
+  else ils_tb_pkg::ils_tb_log::error("AXI4 R changed before RREADY");
 
-  a_axil_b_hold: assert property (
+  a_axil_b_hold :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
-    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp)
-  ) else ils_tb_pkg::ils_tb_log::error("AXI4-Lite B changed before BREADY");
+    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+    s_axil_bresp
+  ))
+  else ils_tb_pkg::ils_tb_log::error("AXI4-Lite B changed before BREADY");
 
-  a_axil_r_hold: assert property (
+  a_axil_r_hold :
+  assert property (
     @(posedge clk) disable iff (!rst_n)
-    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata) &&
-                                        $stable(s_axil_rresp)
-  ) else ils_tb_pkg::ils_tb_log::error("AXI4-Lite R changed before RREADY");
+    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+    s_axil_rdata
+  ) && $stable(
+    s_axil_rresp
+  ))
+  else ils_tb_pkg::ils_tb_log::error("AXI4-Lite R changed before RREADY");
 
 endmodule

@@ -3,16 +3,16 @@
 // =============================================================================
 
 `ifndef ILS_TB_LANES
-  `define ILS_TB_LANES 16
+`define ILS_TB_LANES 16
 `endif
 `ifndef ILS_TB_DMEM_WORDS
-  `define ILS_TB_DMEM_WORDS 1024
+`define ILS_TB_DMEM_WORDS 1024
 `endif
 `ifndef ILS_TB_AXI_DATA_W
-  `define ILS_TB_AXI_DATA_W 512
+`define ILS_TB_AXI_DATA_W 512
 `endif
 `ifndef ILS_TB_DMEM_MACRO
-  `define ILS_TB_DMEM_MACRO 1
+`define ILS_TB_DMEM_MACRO 1
 `endif
 
 package ils_tb_pkg;
@@ -22,12 +22,12 @@ package ils_tb_pkg;
   // Build
   // ===========================================================================
 
-  localparam int unsigned TB_LANES      = `ILS_TB_LANES;
+  localparam int unsigned TB_LANES = `ILS_TB_LANES;
   localparam int unsigned TB_DMEM_WORDS = `ILS_TB_DMEM_WORDS;
   localparam int unsigned TB_AXI_DATA_W = `ILS_TB_AXI_DATA_W;
-  localparam bit          TB_DMEM_MACRO = `ILS_TB_DMEM_MACRO;
-  localparam int unsigned TB_AXI_BYTES  = TB_AXI_DATA_W / 8;
-  localparam int unsigned TB_ROW_W      = $clog2(TB_DMEM_WORDS) - SUB_BANK_W;
+  localparam bit TB_DMEM_MACRO = `ILS_TB_DMEM_MACRO;
+  localparam int unsigned TB_AXI_BYTES = TB_AXI_DATA_W / 8;
+  localparam int unsigned TB_ROW_W = $clog2(TB_DMEM_WORDS) - SUB_BANK_W;
 
   `include "ils_tb_util.svh"
   `include "ils_tb_asm.svh"

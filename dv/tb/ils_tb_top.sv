@@ -25,9 +25,7 @@ module ils_tb_top;
   // cycle numbers for the monitors move between rising edges
   always @(negedge clk) ils_monitor_hub::tick();
 
-  ils_tb_reset_if u_reset_if (
-    .clk(clk)
-  );
+  ils_tb_reset_if u_reset_if (.clk(clk));
 
   assign rst_n = u_reset_if.rst_n;
 
@@ -111,9 +109,9 @@ module ils_tb_top;
   // ===========================================================================
 
   initial begin
-    string     test_name;
-    bit [63:0] seed;
-    ils_tb_env env;
+    string            test_name;
+    bit        [63:0] seed;
+    ils_tb_env        env;
     // a falling reset edge before the first clock, as at power-on
     u_reset_if.rst_n = 1'b1;
     #(HALF_PERIOD / 4);

@@ -3,32 +3,32 @@
 // =============================================================================
 
 class ils_tb_traffic_item;
-  ils_axi_txn txn;
-  bit [31:0]  low;
-  bit [31:0]  high;
-  bit [1:0]   expect_resp = AXI_RESP_OKAY;
-  bit         unmapped    = 1'b0;
+  ils_axi_txn        txn;
+  bit         [31:0] low;
+  bit         [31:0] high;
+  bit         [ 1:0] expect_resp = AXI_RESP_OKAY;
+  bit                unmapped    = 1'b0;
 endclass
 
 // Reads and writes stay inside one byte range of data memory that the
 // program leaves alone. A read never overlaps an outstanding write and the
 // reverse, because their order is free on the port.
 class ils_tb_traffic;
-  ils_tb_env   env;
-  ils_tb_rng   rng;
-  bit [31:0]   region_low;
-  bit [31:0]   region_high;
-  bit          stop    = 1'b0;
-  bit          running = 1'b0;
-  int unsigned max_outstanding  = 6;
-  int unsigned post_percent     = 50;
-  int unsigned partial_percent  = 4;
-  int unsigned unmapped_percent = 3;
-  int unsigned max_beats        = 16;
-  int unsigned reads   = 0;
-  int unsigned writes  = 0;
-  int unsigned beats   = 0;
-  ils_tb_traffic_item active[$];
+  ils_tb_env                 env;
+  ils_tb_rng                 rng;
+  bit                 [31:0] region_low;
+  bit                 [31:0] region_high;
+  bit                        stop                 = 1'b0;
+  bit                        running              = 1'b0;
+  int unsigned               max_outstanding      = 6;
+  int unsigned               post_percent         = 50;
+  int unsigned               partial_percent      = 4;
+  int unsigned               unmapped_percent     = 3;
+  int unsigned               max_beats            = 16;
+  int unsigned               reads                = 0;
+  int unsigned               writes               = 0;
+  int unsigned               beats                = 0;
+  ils_tb_traffic_item        active          [$];
 
   function new(ils_tb_env env, bit [63:0] seed, bit [31:0] region_low, bit [31:0] region_high);
     this.env         = env;
@@ -45,8 +45,9 @@ class ils_tb_traffic;
 
   function bit overlaps(bit write, bit [31:0] low, bit [31:0] high);
     foreach (active[i])
-      if (active[i].txn.write != write && !active[i].unmapped &&
-          low <= active[i].high && active[i].low <= high) return 1'b1;
+    if (active[i].txn.write != write && !active[i].unmapped &&
+          low <= active[i].high && active[i].low <= high)
+      return 1'b1;
     return 1'b0;
   endfunction
 
@@ -55,16 +56,16 @@ class ils_tb_traffic;
   // ---------------------------------------------------------------------------
 
   function ils_tb_traffic_item generate_item();
-    ils_tb_traffic_item item;
-    ils_axi_txn txn;
-    bit write;
-    bit [1:0] burst;
-    int unsigned size;
-    int unsigned bytes;
-    int unsigned count;
-    int unsigned pick;
-    bit [31:0] address;
-    bit [31:0] total;
+    ils_tb_traffic_item        item;
+    ils_axi_txn                txn;
+    bit                        write;
+    bit                 [ 1:0] burst;
+    int unsigned               size;
+    int unsigned               bytes;
+    int unsigned               count;
+    int unsigned               pick;
+    bit                 [31:0] address;
+    bit                 [31:0] total;
 
     item  = new();
     write = rng.chance(50);
@@ -73,9 +74,9 @@ class ils_tb_traffic;
     pick  = rng.below(100);
     burst = pick < 60 ? AXI_BURST_INCR : pick < 85 ? AXI_BURST_WRAP : AXI_BURST_FIXED;
     case (burst)
-      AXI_BURST_WRAP: count = 2 << rng.below(4);
+      AXI_BURST_WRAP:  count = 2 << rng.below(4);
       AXI_BURST_FIXED: count = rng.range(1, 4);
-      default: count = rng.range(1, max_beats);
+      default:         count = rng.range(1, max_beats);
     endcase
 
     // whole burst inside the region and inside one 4 KiB page
@@ -88,8 +89,7 @@ class ils_tb_traffic;
     end else begin
       address = region_low + rng.below(region_high - region_low - total + 1);
       address = (address / bytes) * bytes;
-      if (!write && burst == AXI_BURST_INCR && rng.chance(20))
-        address += rng.below(bytes);
+      if (!write && burst == AXI_BURST_INCR && rng.chance(20)) address += rng.below(bytes);
     end
     if (burst == AXI_BURST_INCR && (address / 4096) != ((address + total - 1) / 4096)) return null;
 
@@ -110,15 +110,15 @@ class ils_tb_traffic;
     bit partial;
     partial = rng.chance(partial_percent);
     for (int unsigned beat = 0; beat <= item.txn.len; beat++) begin
-      axi_data_t data;
-      axi_strb_t strb;
-      axi_strb_t lanes;
-      bit [31:0] base;
+      axi_data_t        data;
+      axi_strb_t        strb;
+      axi_strb_t        lanes;
+      bit        [31:0] base;
       lanes = item.txn.beat_lanes(beat);
       base  = (item.txn.beat_address(beat) / TB_AXI_BYTES) * TB_AXI_BYTES;
       strb  = '0;
       for (int unsigned word = 0; word < TB_AXI_DATA_W / 64; word++)
-        data[word*64+:64] = rng.next64();
+      data[word*64+:64] = rng.next64();
       for (int unsigned unit = 0; unit < TB_AXI_BYTES / 4; unit++) begin
         if (lanes[unit*4+:4] != 4'hF || !rng.chance(85)) continue;
         if (partial && rng.chance(30)) begin
@@ -130,7 +130,7 @@ class ils_tb_traffic;
         strb[unit*4+:4] = 4'hF;
         if (!item.unmapped) begin
           bit [31:0] address;
-          address = base + unit * 4;
+          address                                                        = base + unit * 4;
           env.dmem_image[dmem_lane_of(address)][dmem_addr32_of(address)] = data[unit*32+:32];
         end
       end
@@ -151,27 +151,37 @@ class ils_tb_traffic;
     if (txn.write) begin
       writes++;
       if (txn.bresp != item.expect_resp)
-        ils_tb_log::error($sformatf("%s answered %b, expected %b", txn.describe(), txn.bresp,
-                                    item.expect_resp));
+        ils_tb_log::error(
+          $sformatf("%s answered %b, expected %b", txn.describe(), txn.bresp, item.expect_resp));
       return;
     end
     reads++;
     foreach (txn.data[beat]) begin
-      axi_strb_t lanes;
-      bit [31:0] base;
+      axi_strb_t        lanes;
+      bit        [31:0] base;
       lanes = txn.beat_lanes(beat);
       base  = (txn.beat_address(beat) / TB_AXI_BYTES) * TB_AXI_BYTES;
       if (txn.rresp[beat] != item.expect_resp)
-        ils_tb_log::error($sformatf("%s beat %0d answered %b, expected %b", txn.describe(), beat,
-                                    txn.rresp[beat], item.expect_resp));
+        ils_tb_log::error($sformatf(
+                          "%s beat %0d answered %b, expected %b",
+                          txn.describe(),
+                          beat,
+                          txn.rresp[beat],
+                          item.expect_resp
+                          ));
       for (int unsigned lane = 0; lane < TB_AXI_BYTES; lane++) begin
         bit [7:0] expected;
         if (!lanes[lane]) continue;
         expected = item.unmapped ? 8'h00 : image_byte(base + lane);
         if (txn.data[beat][lane*8+:8] != expected) begin
-          ils_tb_log::error($sformatf("%s beat %0d byte 0x%05x reads 0x%02x, expected 0x%02x",
-                                      txn.describe(), beat, base + lane,
-                                      txn.data[beat][lane*8+:8], expected));
+          ils_tb_log::error($sformatf(
+                            "%s beat %0d byte 0x%05x reads 0x%02x, expected 0x%02x",
+                            txn.describe(),
+                            beat,
+                            base + lane,
+                            txn.data[beat][lane*8+:8],
+                            expected
+                            ));
           break;
         end
       end

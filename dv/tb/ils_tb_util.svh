@@ -17,9 +17,9 @@ class ils_tb_rng;
   function bit [63:0] next64();
     bit [63:0] z;
     state = state + 64'h9E37_79B9_7F4A_7C15;
-    z = state;
-    z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
-    z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+    z     = state;
+    z     = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    z     = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
     return z ^ (z >> 31);
   endfunction
 
@@ -49,7 +49,7 @@ endclass
 class ils_tb_log;
   static int unsigned errors;
   static string       first_error;
-  static int unsigned print_limit = 25;
+  static int unsigned print_limit  = 25;
 
   static function void clear();
     errors      = 0;
@@ -92,10 +92,10 @@ endfunction
 // ---------------------------------------------------------------------------
 
 localparam bit [1:0] AXI_BURST_FIXED = 2'd0;
-localparam bit [1:0] AXI_BURST_INCR  = 2'd1;
-localparam bit [1:0] AXI_BURST_WRAP  = 2'd2;
+localparam bit [1:0] AXI_BURST_INCR = 2'd1;
+localparam bit [1:0] AXI_BURST_WRAP = 2'd2;
 
-localparam bit [1:0] AXI_RESP_OKAY   = 2'd0;
+localparam bit [1:0] AXI_RESP_OKAY = 2'd0;
 localparam bit [1:0] AXI_RESP_SLVERR = 2'd2;
 localparam bit [1:0] AXI_RESP_DECERR = 2'd3;
 
@@ -116,23 +116,22 @@ function automatic bit [31:0] axi_beat_address(bit [31:0] address, bit [7:0] len
       result = aligned + bytes * beat;
       if (result >= lower + total) result -= total;
     end
-    default: result = (beat == 0) ? address : aligned + bytes * beat;
+    default:         result = (beat == 0) ? address : aligned + bytes * beat;
   endcase
   return result;
 endfunction
 
 // byte lanes that carry data in one beat
-function automatic bit [TB_AXI_BYTES-1:0] axi_beat_lanes(bit [31:0] address, bit [7:0] len,
-                                                         bit [2:0] size, bit [1:0] burst,
-                                                         int unsigned beat);
-  bit [31:0] beat_address;
-  bit [31:0] bytes;
-  bit [31:0] aligned;
+function automatic bit [TB_AXI_BYTES-1:0] axi_beat_lanes(
+  bit [31:0] address, bit [7:0] len, bit [2:0] size, bit [1:0] burst, int unsigned beat);
+  bit [            31:0] beat_address;
+  bit [            31:0] bytes;
+  bit [            31:0] aligned;
   bit [TB_AXI_BYTES-1:0] lanes;
   bytes        = 32'd1 << size;
   beat_address = axi_beat_address(address, len, size, burst, beat);
   aligned      = (beat_address / bytes) * bytes;
   lanes        = '0;
-  for (bit [31:0] b = beat_address; b < aligned + bytes; b++) lanes[b % TB_AXI_BYTES] = 1'b1;
+  for (bit [31:0] b = beat_address; b < aligned + bytes; b++) lanes[b%TB_AXI_BYTES] = 1'b1;
   return lanes;
 endfunction

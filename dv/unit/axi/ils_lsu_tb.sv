@@ -8,7 +8,7 @@ module ils_lsu_tb
   parameter int unsigned DMEM_WORDS = 1024
 );
 
-  localparam int unsigned ROW_W  = $clog2(DMEM_WORDS / SUB_BANKS);
+  localparam int unsigned ROW_W = $clog2(DMEM_WORDS / SUB_BANKS);
   localparam int unsigned CYCLES = 40000;
 
   logic clk = 1'b0;
@@ -19,68 +19,68 @@ module ils_lsu_tb
   // Design under test
   // ===========================================================================
 
-  logic                  rst_n;
-  logic [LANE_IDX_W-1:0] lane_index;
-  logic                  lane_clear;
-  dist_ls_t              op_r;
-  dist_lofs_t            lofs_r;
-  logic [VDATA_W-1:0]    src_r;
-  logic [SUB_BANKS-1:0]  use_a;
-  logic                  req_m;
-  logic                  we_m;
-  logic [ROW_W-1:0]      row_m;
-  logic [SUB_BANK_W-1:0] sub_m;
-  logic [1:0]            mask_m;
-  logic [VDATA_W-1:0]    data_m;
-  logic [VDATA_W-1:0]    data_d;
-  logic                  result_we_w;
-  logic [VREG_W-1:0]     result_addr_w;
-  logic [VDATA_W-1:0]    result_data_w;
+  logic                        rst_n;
+  logic       [LANE_IDX_W-1:0] lane_index;
+  logic                        lane_clear;
+  dist_ls_t                    op_r;
+  dist_lofs_t                  lofs_r;
+  logic       [   VDATA_W-1:0] src_r;
+  logic       [ SUB_BANKS-1:0] use_a;
+  logic                        req_m;
+  logic                        we_m;
+  logic       [     ROW_W-1:0] row_m;
+  logic       [SUB_BANK_W-1:0] sub_m;
+  logic       [           1:0] mask_m;
+  logic       [   VDATA_W-1:0] data_m;
+  logic       [   VDATA_W-1:0] data_d;
+  logic                        result_we_w;
+  logic       [    VREG_W-1:0] result_addr_w;
+  logic       [   VDATA_W-1:0] result_data_w;
 
   ils_lsu #(
-    .DMEM_WORDS (DMEM_WORDS)
+    .DMEM_WORDS(DMEM_WORDS)
   ) u_lsu (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .lane_index         (lane_index),
-    .lane_lsu_clear     (lane_clear),
-    .lane_lsu_op_r      (op_r),
-    .lane_lsu_lofs_r    (lofs_r),
-    .lane_lsu_src_r     (src_r),
-    .lsu_arb_core_use_a (use_a),
-    .lsu_dmem_req_m     (req_m),
-    .lsu_dmem_we_m      (we_m),
-    .lsu_dmem_row_m     (row_m),
-    .lsu_dmem_sub_m     (sub_m),
-    .lsu_dmem_mask_m    (mask_m),
-    .lsu_dmem_data_m    (data_m),
-    .dmem_lsu_data_d    (data_d),
-    .lsu_lane_we_w      (result_we_w),
-    .lsu_lane_waddr_w   (result_addr_w),
-    .lsu_lane_wdata_w   (result_data_w)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .lane_index        (lane_index),
+    .lane_lsu_clear    (lane_clear),
+    .lane_lsu_op_r     (op_r),
+    .lane_lsu_lofs_r   (lofs_r),
+    .lane_lsu_src_r    (src_r),
+    .lsu_arb_core_use_a(use_a),
+    .lsu_dmem_req_m    (req_m),
+    .lsu_dmem_we_m     (we_m),
+    .lsu_dmem_row_m    (row_m),
+    .lsu_dmem_sub_m    (sub_m),
+    .lsu_dmem_mask_m   (mask_m),
+    .lsu_dmem_data_m   (data_m),
+    .dmem_lsu_data_d   (data_d),
+    .lsu_lane_we_w     (result_we_w),
+    .lsu_lane_waddr_w  (result_addr_w),
+    .lsu_lane_wdata_w  (result_data_w)
   );
 
   ils_dmem #(
-    .DMEM_WORDS (DMEM_WORDS),
-    .USE_MACRO  (1'b0)
+    .DMEM_WORDS(DMEM_WORDS),
+    .USE_MACRO (1'b0)
   ) u_dmem (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .lsu_dmem_req_m     (req_m),
-    .lsu_dmem_we_m      (we_m),
-    .lsu_dmem_row_m     (row_m),
-    .lsu_dmem_sub_m     (sub_m),
-    .lsu_dmem_mask_m    (mask_m),
-    .lsu_dmem_data_m    (data_m),
-    .dmem_lsu_data_d    (data_d),
-    .arb_dmem_wr_row_m  ('0),
-    .arb_dmem_wr_sub_m  ('0),
-    .arb_dmem_wr_mask_m ('0),
-    .arb_dmem_wr_data_m ('0),
-    .arb_dmem_rd_row_m  ('0),
-    .arb_dmem_rd_sub_m  ('0),
-    .arb_dmem_rd_req_m  (1'b0),
-    .dmem_arb_rd_data_d ()
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .lsu_dmem_req_m    (req_m),
+    .lsu_dmem_we_m     (we_m),
+    .lsu_dmem_row_m    (row_m),
+    .lsu_dmem_sub_m    (sub_m),
+    .lsu_dmem_mask_m   (mask_m),
+    .lsu_dmem_data_m   (data_m),
+    .dmem_lsu_data_d   (data_d),
+    .arb_dmem_wr_row_m ('0),
+    .arb_dmem_wr_sub_m ('0),
+    .arb_dmem_wr_mask_m('0),
+    .arb_dmem_wr_data_m('0),
+    .arb_dmem_rd_row_m ('0),
+    .arb_dmem_rd_sub_m ('0),
+    .arb_dmem_rd_req_m (1'b0),
+    .dmem_arb_rd_data_d()
   );
 
   // ===========================================================================
@@ -94,28 +94,28 @@ module ils_lsu_tb
     bit                   access;
     bit                   store;
     int                   word;
-    logic [1:0]           mask;
-    logic [63:0]          data;
+    logic [          1:0] mask;
+    logic [         63:0] data;
     bit                   result;
     int                   result_addr;
     bit                   result_from_memory;
     bit                   low_only;
     bit                   high_half;
-    logic [63:0]          result_data;
-    logic [1:0]           result_known;
+    logic [         63:0] result_data;
+    logic [          1:0] result_known;
     bit                   lofs_write;
-    logic [15:0]          lofs_value;
+    logic [         15:0] lofs_value;
   endclass
 
-  expectation      plan [longint unsigned];
-  logic [63:0]     memory [DMEM_WORDS];
-  bit   [1:0]      known [DMEM_WORDS];
-  logic [15:0]     lofs;
-  longint unsigned cycle;
-  int unsigned     error_count;
-  int unsigned     tests_passed;
-  int unsigned     tests_failed;
-  longint unsigned results_checked;
+  expectation             plan            [longint unsigned];
+  logic            [63:0] memory          [DMEM_WORDS];
+  bit              [ 1:0] known           [DMEM_WORDS];
+  logic            [15:0] lofs;
+  longint unsigned        cycle;
+  int unsigned            error_count;
+  int unsigned            tests_passed;
+  int unsigned            tests_failed;
+  longint unsigned        results_checked;
 
   function automatic expectation at(longint unsigned when);
     if (!plan.exists(when)) begin
@@ -133,23 +133,25 @@ module ils_lsu_tb
 
   // Issue one operation into the R stage of the cycle in progress
   function automatic void issue(longint unsigned r_cycle);
-    int          pick = $urandom_range(99);
-    ls_func_e    func;
-    logic [15:0] offset;
-    logic [15:0] addr;
-    expectation  w_stage = at(r_cycle);
+    int                pick = $urandom_range(99);
+    ls_func_e          func;
+    logic       [15:0] offset;
+    logic       [15:0] addr;
+    expectation        w_stage = at(r_cycle);
 
-    op_r        = '0;
-    lofs_r      = '0;
-    src_r       = {$urandom, $urandom};
-    op_r.valid  = pick < 80;
-    case ($urandom_range(6))
-      0: func = LS_LD64;
-      1: func = LS_LD32;
-      2: func = LS_ST64;
-      3: func = LS_ST32;
-      4: func = LS_VMOV;
-      5: func = LS_SPLAT;
+    op_r       = '0;
+    lofs_r     = '0;
+    src_r      = {$urandom, $urandom};
+    op_r.valid = pick < 80;
+    case ($urandom_range(
+      6
+    ))
+      0:       func = LS_LD64;
+      1:       func = LS_LD32;
+      2:       func = LS_ST64;
+      3:       func = LS_ST32;
+      4:       func = LS_VMOV;
+      5:       func = LS_SPLAT;
       default: func = ($urandom_range(3) == 0) ? LS_LOFSV : LS_LD64;
     endcase
     op_r.func     = func;
@@ -169,7 +171,7 @@ module ils_lsu_tb
     if (op_r.valid) begin
       expectation a_stage = at(r_cycle + 1);
       expectation m_stage = at(r_cycle + 2);
-      expectation result  = at(r_cycle + 4);
+      expectation result = at(r_cycle + 4);
       offset = op_r.lofs_fwd ? w_stage.lofs_value : lofs;
       addr   = op_r.addr + (op_r.lofs_en ? offset : 16'h0);
       if (func inside {LS_LD64, LS_LD32, LS_ST64, LS_ST32}) begin
@@ -218,18 +220,31 @@ module ils_lsu_tb
       end else if (now.access) begin
         if ((we_m !== now.store) || (int'({row_m, sub_m}) != now.word)
             || (mask_m !== now.mask)) begin
-          tb_error($sformatf("access we %b word %0d mask %b, expected %b %0d %b", we_m,
-                             {row_m, sub_m}, mask_m, now.store, now.word, now.mask));
+          tb_error($sformatf(
+                   "access we %b word %0d mask %b, expected %b %0d %b",
+                   we_m,
+                   {
+                     row_m, sub_m
+                   },
+                   mask_m,
+                   now.store,
+                   now.word,
+                   now.mask
+                   ));
         end
         if (now.store) begin
           for (int half = 0; half < 2; half++) begin
             if (now.mask[half]) begin
-              if (data_m[32*half +: 32] !== now.data[32*half +: 32]) begin
-                tb_error($sformatf("store half %0d data %h, expected %h", half,
-                                   data_m[32*half +: 32], now.data[32*half +: 32]));
+              if (data_m[32*half+:32] !== now.data[32*half+:32]) begin
+                tb_error($sformatf(
+                         "store half %0d data %h, expected %h",
+                         half,
+                         data_m[32*half+:32],
+                         now.data[32*half+:32]
+                         ));
               end
-              memory[now.word][32*half +: 32] = now.data[32*half +: 32];
-              known[now.word][half] = 1'b1;
+              memory[now.word][32*half+:32] = now.data[32*half+:32];
+              known[now.word][half]         = 1'b1;
             end
           end
         end else begin
@@ -244,7 +259,7 @@ module ils_lsu_tb
         tb_error($sformatf("result write %b, expected %b", result_we_w, now.result));
       end else if (now.result) begin
         automatic logic [63:0] expected = now.result_data;
-        automatic logic [1:0]  compare  = 2'b11;
+        automatic logic [ 1:0] compare = 2'b11;
         if (now.result_from_memory) begin
           compare = now.result_known;
           if (now.low_only) begin
@@ -257,9 +272,13 @@ module ils_lsu_tb
           tb_error($sformatf("result register %0d, expected %0d", result_addr_w, now.result_addr));
         end
         for (int half = 0; half < 2; half++) begin
-          if (compare[half] && (result_data_w[32*half +: 32] !== expected[32*half +: 32])) begin
-            tb_error($sformatf("result half %0d %h, expected %h", half,
-                               result_data_w[32*half +: 32], expected[32*half +: 32]));
+          if (compare[half] && (result_data_w[32*half+:32] !== expected[32*half+:32])) begin
+            tb_error($sformatf(
+                     "result half %0d %h, expected %h",
+                     half,
+                     result_data_w[32*half+:32],
+                     expected[32*half+:32]
+                     ));
           end
         end
       end
@@ -284,11 +303,11 @@ module ils_lsu_tb
     string       name = $sformatf("lsu_lane_%0d", index);
     results_checked = 0;
 
-    rst_n      = 1'b0;
-    lane_clear = 1'b0;
-    op_r       = '0;
-    lofs_r     = '0;
-    lane_index = LANE_IDX_W'(index);
+    rst_n           = 1'b0;
+    lane_clear      = 1'b0;
+    op_r            = '0;
+    lofs_r          = '0;
+    lane_index      = LANE_IDX_W'(index);
     plan.delete();
     foreach (known[word]) begin
       known[word] = '0;

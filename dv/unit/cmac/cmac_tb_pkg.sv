@@ -14,17 +14,27 @@ package cmac_tb_pkg;
   // ===========================================================================
 
   class cmac_vector;
-    int unsigned        line;
-    cmac_ctrl_t         ctrl;
-    logic [VDATA_W-1:0] a;
-    logic [VDATA_W-1:0] c;
-    logic [VDATA_W-1:0] acc;
-    logic [VDATA_W-1:0] expected;
-    flags_t             flags;
+    int unsigned               line;
+    cmac_ctrl_t                ctrl;
+    logic        [VDATA_W-1:0] a;
+    logic        [VDATA_W-1:0] c;
+    logic        [VDATA_W-1:0] acc;
+    logic        [VDATA_W-1:0] expected;
+    flags_t                    flags;
 
     function string text();
-      return $sformatf("line %0d func %0d fmt %0d conj_a %0d conj_c %0d neg %0d a %h c %h acc %h",
-                       line, ctrl.func, ctrl.fmt, ctrl.conj_a, ctrl.conj_c, ctrl.neg, a, c, acc);
+      return $sformatf(
+        "line %0d func %0d fmt %0d conj_a %0d conj_c %0d neg %0d a %h c %h acc %h",
+        line,
+        ctrl.func,
+        ctrl.fmt,
+        ctrl.conj_a,
+        ctrl.conj_c,
+        ctrl.neg,
+        a,
+        c,
+        acc
+      );
     endfunction
   endclass
 
@@ -34,20 +44,20 @@ package cmac_tb_pkg;
 
   class cmac_vector_file;
     static function void load(string path, ref cmac_vector vectors[$]);
-      int                 fd;
-      int                 count;
-      int unsigned        line;
-      logic [31:0]        func;
-      logic [31:0]        fmt;
-      logic [31:0]        conj_a;
-      logic [31:0]        conj_c;
-      logic [31:0]        neg;
-      logic [VDATA_W-1:0] a;
-      logic [VDATA_W-1:0] c;
-      logic [VDATA_W-1:0] acc;
-      logic [VDATA_W-1:0] expected;
-      logic [31:0]        flags;
-      cmac_vector         vector;
+      int                        fd;
+      int                        count;
+      int unsigned               line;
+      logic        [       31:0] func;
+      logic        [       31:0] fmt;
+      logic        [       31:0] conj_a;
+      logic        [       31:0] conj_c;
+      logic        [       31:0] neg;
+      logic        [VDATA_W-1:0] a;
+      logic        [VDATA_W-1:0] c;
+      logic        [VDATA_W-1:0] acc;
+      logic        [VDATA_W-1:0] expected;
+      logic        [       31:0] flags;
+      cmac_vector                vector;
 
       fd = $fopen(path, "r");
       if (fd == 0) begin
@@ -56,8 +66,20 @@ package cmac_tb_pkg;
 
       line = 0;
       while (1) begin
-        count = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h\n",
-                        func, fmt, conj_a, conj_c, neg, a, c, acc, expected, flags);
+        count = $fscanf(
+          fd,
+          "%h %h %h %h %h %h %h %h %h %h\n",
+          func,
+          fmt,
+          conj_a,
+          conj_c,
+          neg,
+          a,
+          c,
+          acc,
+          expected,
+          flags
+        );
         if (count <= 0 && $feof(fd)) begin
           break;
         end
@@ -94,11 +116,11 @@ package cmac_tb_pkg;
   // ===========================================================================
 
   class cmac_scoreboard;
-    virtual cmac_if    vif;
-    cmac_vector        expected_q[$];
-    longint unsigned   due_q[$];
-    int unsigned       passed;
-    int unsigned       failed;
+    virtual cmac_if  vif;
+    cmac_vector      expected_q[$];
+    longint unsigned due_q     [$];
+    int unsigned     passed;
+    int unsigned     failed;
 
     function new(virtual cmac_if vif);
       this.vif = vif;
@@ -129,7 +151,7 @@ package cmac_tb_pkg;
       end
     endfunction
 
-    function void sample();
+    function void sample ();
       cmac_vector vector;
 
       if (due_q.size() > 0 && due_q[0] < vif.cycle) begin
@@ -144,8 +166,14 @@ package cmac_tb_pkg;
         if (!vif.result_valid) begin
           fail($sformatf("valid missing for %s", vector.text()));
         end else if (vif.result !== vector.expected || vif.flags !== vector.flags) begin
-          fail($sformatf("%s\n  result %h flags %b\n  expect %h flags %b",
-                         vector.text(), vif.result, vif.flags, vector.expected, vector.flags));
+          fail($sformatf(
+               "%s\n  result %h flags %b\n  expect %h flags %b",
+               vector.text(),
+               vif.result,
+               vif.flags,
+               vector.expected,
+               vector.flags
+               ));
         end else begin
           passed++;
         end
@@ -157,7 +185,7 @@ package cmac_tb_pkg;
     task run();
       forever begin
         @(negedge vif.clk);
-        sample();
+        sample ();
       end
     endtask
   endclass
@@ -167,13 +195,13 @@ package cmac_tb_pkg;
   // ===========================================================================
 
   class cmac_driver;
-    virtual cmac_if  vif;
-    cmac_scoreboard  scoreboard;
-    int unsigned     gap_percent;
-    int unsigned     gap_max;
-    int unsigned     issued;
-    int unsigned     resets;
-    cmac_vector      pending[$];
+    virtual cmac_if vif;
+    cmac_scoreboard scoreboard;
+    int unsigned    gap_percent;
+    int unsigned    gap_max;
+    int unsigned    issued;
+    int unsigned    resets;
+    cmac_vector     pending     [$];
 
     function new(virtual cmac_if vif, cmac_scoreboard scoreboard);
       this.vif        = vif;
@@ -205,7 +233,9 @@ package cmac_tb_pkg;
 
     // Switch between back-to-back bursts and sparse issue
     function void pick_pattern();
-      case ($urandom_range(3))
+      case ($urandom_range(
+        3
+      ))
         0, 1: begin
           gap_percent = 0;
           gap_max     = 1;
@@ -254,7 +284,7 @@ package cmac_tb_pkg;
       repeat (RESET_CYCLES) @(negedge vif.clk);
       vif.rst_n = 1'b1;
 
-      count = 0;
+      count     = 0;
       while (pending.size() > 0) begin
         if (reset_at.size() > 0 && issued >= reset_at[0]) begin
           void'(reset_at.pop_front());
@@ -267,7 +297,9 @@ package cmac_tb_pkg;
         end
         count--;
         if ($urandom_range(99) < gap_percent) begin
-          repeat ($urandom_range(gap_max, 1)) begin
+          repeat ($urandom_range(
+            gap_max, 1
+          )) begin
             drive_idle(1'b0);
             @(negedge vif.clk);
           end
@@ -286,10 +318,10 @@ package cmac_tb_pkg;
   // ===========================================================================
 
   class cmac_env;
-    virtual cmac_if  vif;
-    cmac_scoreboard  scoreboard;
-    cmac_driver      driver;
-    cmac_vector      vectors[$];
+    virtual cmac_if vif;
+    cmac_scoreboard scoreboard;
+    cmac_driver     driver;
+    cmac_vector     vectors    [$];
 
     function new(virtual cmac_if vif, int seed);
       this.vif   = vif;
@@ -311,11 +343,13 @@ package cmac_tb_pkg;
     endtask
 
     function void report();
-      $display("issued %0d operations with %0d resets in %0d cycles",
-               driver.issued, driver.resets, vif.cycle);
+      $display("issued %0d operations with %0d resets in %0d cycles", driver.issued, driver.resets,
+               vif.cycle);
       if (scoreboard.passed + scoreboard.failed < vectors.size()) begin
-        scoreboard.fail($sformatf("only %0d of %0d vectors checked",
-                                  scoreboard.passed + scoreboard.failed, vectors.size()));
+        scoreboard.fail(
+          $sformatf(
+          "only %0d of %0d vectors checked", scoreboard.passed + scoreboard.failed, vectors.size()
+          ));
       end
       $display("%0d passed, %0d failed", scoreboard.passed, scoreboard.failed);
     endfunction

@@ -9,32 +9,30 @@ module tb_cmac;
 
   logic clk;
 
-  cmac_if cmac_vif (
-    .clk (clk)
-  );
+  cmac_if cmac_vif (.clk(clk));
 
   ils_cmac u_dut (
-    .clk                (clk),
-    .rst_n              (cmac_vif.rst_n),
-    .lane_cmac_valid_r  (cmac_vif.valid),
-    .lane_cmac_ctrl_r   (cmac_vif.ctrl),
-    .lane_cmac_a_r      (cmac_vif.a),
-    .lane_cmac_c_r      (cmac_vif.c),
-    .lane_cmac_acc_r    (cmac_vif.acc),
-    .cmac_lane_valid_w  (cmac_vif.result_valid),
-    .cmac_lane_result_w (cmac_vif.result),
-    .cmac_lane_flags_w  (cmac_vif.flags)
+    .clk               (clk),
+    .rst_n             (cmac_vif.rst_n),
+    .lane_cmac_valid_r (cmac_vif.valid),
+    .lane_cmac_ctrl_r  (cmac_vif.ctrl),
+    .lane_cmac_a_r     (cmac_vif.a),
+    .lane_cmac_c_r     (cmac_vif.c),
+    .lane_cmac_acc_r   (cmac_vif.acc),
+    .cmac_lane_valid_w (cmac_vif.result_valid),
+    .cmac_lane_result_w(cmac_vif.result),
+    .cmac_lane_flags_w (cmac_vif.flags)
   );
 
   bind ils_cmac ils_cmac_checker u_checker (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .lane_cmac_valid_r  (lane_cmac_valid_r),
-    .lane_cmac_ctrl_r   (lane_cmac_ctrl_r),
-    .lane_cmac_a_r      (lane_cmac_a_r),
-    .cmac_lane_valid_w  (cmac_lane_valid_w),
-    .cmac_lane_result_w (cmac_lane_result_w),
-    .cmac_lane_flags_w  (cmac_lane_flags_w)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .lane_cmac_valid_r (lane_cmac_valid_r),
+    .lane_cmac_ctrl_r  (lane_cmac_ctrl_r),
+    .lane_cmac_a_r     (lane_cmac_a_r),
+    .cmac_lane_valid_w (cmac_lane_valid_w),
+    .cmac_lane_result_w(cmac_lane_result_w),
+    .cmac_lane_flags_w (cmac_lane_flags_w)
   );
 
   // clock

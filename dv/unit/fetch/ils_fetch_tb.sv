@@ -58,35 +58,35 @@ module ils_fetch_tb;
   logic         [  AXI_DATA_W-1:0] pmem_slave_rdata;
 
   ils_pmem #(
-      .AXI_DATA_W(AXI_DATA_W)
+    .AXI_DATA_W(AXI_DATA_W)
   ) u_pmem (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .fetch_pmem_req_f1   (fetch_pmem_req_f1),
-      .fetch_pmem_addr_f1  (fetch_pmem_addr_f1),
-      .pmem_fetch_bundle_f2(pmem_fetch_bundle_f2),
-      .debug_host_pmem_en  (debug_host_pmem_en),
-      .slave_pmem_req      (slave_pmem_req),
-      .slave_pmem_we       (slave_pmem_we),
-      .slave_pmem_addr     (slave_pmem_addr),
-      .slave_pmem_bundle_en(slave_pmem_bundle_en),
-      .slave_pmem_wdata    (slave_pmem_wdata),
-      .pmem_slave_rdata    (pmem_slave_rdata)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .fetch_pmem_req_f1   (fetch_pmem_req_f1),
+    .fetch_pmem_addr_f1  (fetch_pmem_addr_f1),
+    .pmem_fetch_bundle_f2(pmem_fetch_bundle_f2),
+    .debug_host_pmem_en  (debug_host_pmem_en),
+    .slave_pmem_req      (slave_pmem_req),
+    .slave_pmem_we       (slave_pmem_we),
+    .slave_pmem_addr     (slave_pmem_addr),
+    .slave_pmem_bundle_en(slave_pmem_bundle_en),
+    .slave_pmem_wdata    (slave_pmem_wdata),
+    .pmem_slave_rdata    (pmem_slave_rdata)
   );
 
   ils_fetch u_fetch (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .debug_fetch_start   (debug_fetch_start),
-      .debug_fetch_start_pc(debug_fetch_start_pc),
-      .debug_fetch_flush   (debug_fetch_flush),
-      .fetch_pmem_req_f1   (fetch_pmem_req_f1),
-      .fetch_pmem_addr_f1  (fetch_pmem_addr_f1),
-      .pmem_fetch_bundle_f2(pmem_fetch_bundle_f2),
-      .fetch_decode_valid  (fetch_decode_valid),
-      .fetch_decode_entry  (fetch_decode_entry),
-      .decode_fetch_ready  (decode_fetch_ready),
-      .issue_fetch_count   (issue_fetch_count)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .debug_fetch_start   (debug_fetch_start),
+    .debug_fetch_start_pc(debug_fetch_start_pc),
+    .debug_fetch_flush   (debug_fetch_flush),
+    .fetch_pmem_req_f1   (fetch_pmem_req_f1),
+    .fetch_pmem_addr_f1  (fetch_pmem_addr_f1),
+    .pmem_fetch_bundle_f2(pmem_fetch_bundle_f2),
+    .fetch_decode_valid  (fetch_decode_valid),
+    .fetch_decode_entry  (fetch_decode_entry),
+    .decode_fetch_ready  (decode_fetch_ready),
+    .issue_fetch_count   (issue_fetch_count)
   );
 
   // ===========================================================================
@@ -104,8 +104,8 @@ module ils_fetch_tb;
   end
 
   // entry kinds seen, printed with the summary
-  int unsigned seen_advance[LOOP_LEVELS];
-  int unsigned seen_fault[5];
+  int unsigned seen_advance    [LOOP_LEVELS];
+  int unsigned seen_fault      [          5];
   int unsigned seen_wait;
   int unsigned seen_skip;
   int unsigned seen_end_live;
@@ -360,10 +360,10 @@ module ils_fetch_tb;
                          "entry %0d is %s, model has %s",
                          index,
                          entry_text(
-                             fetch_decode_entry
+                           fetch_decode_entry
                          ),
                          entry_text(
-                             expect_entry
+                           expect_entry
                          )
                          ));
             done = 1'b1;
@@ -378,9 +378,8 @@ module ils_fetch_tb;
               if (previous.loop_count_wait) begin
                 if (cycle - count_cycle > COUNT_LATENCY) begin
                   note_failure(
-                      $sformatf(
-                      "entry %0d came %0d cycles after the loop count", index, cycle - count_cycle
-                      ));
+                    $sformatf(
+                    "entry %0d came %0d cycles after the loop count", index, cycle - count_cycle));
                 end
               end else if (immediate_skip(previous)) begin
                 if (cycle - last_pop > SKIP_GAP) begin
@@ -423,8 +422,8 @@ module ils_fetch_tb;
         done = 1'b1;
       end else if (idle >= WATCHDOG) begin
         note_failure(
-            $sformatf(
-            "no entry for %0d cycles at entry %0d of %0d", idle, index, model.expected.size()));
+          $sformatf(
+          "no entry for %0d cycles at entry %0d of %0d", idle, index, model.expected.size()));
         done = 1'b1;
       end
       @(negedge clk);
@@ -571,7 +570,7 @@ module ils_fetch_tb;
     code.put(2030, encode_loop(2047, 0));
     run_both(code);
 
-    code = new("register_skip_past_end", 2030);
+    code         = new("register_skip_past_end", 2030);
     code.sreg[9] = 16'd0;
     code.put(2030, encode_loop_reg(2047, 9));
     run_both(code);
@@ -687,7 +686,7 @@ module ils_fetch_tb;
     end
     report(first.name);
 
-    first = new("flush_while_waiting", 600);
+    first         = new("flush_while_waiting", 600);
     first.sreg[3] = 16'd4;
     first.put(600, encode_loop_reg(602, 3));
     first.put(605, encode_end());

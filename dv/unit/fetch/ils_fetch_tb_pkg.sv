@@ -125,7 +125,7 @@ package ils_fetch_tb_pkg;
                 ));
           end else begin
             case ($urandom_range(
-                9, 0
+              9, 0
             ))
               0, 1:    count = 0;
               2, 3:    count = 1;
@@ -145,8 +145,8 @@ package ils_fetch_tb_pkg;
         put(last_body, encode_end());
       end
       foreach (sreg[index]) begin
-        sreg[index] = LOOP_COUNT_W
-            '(($urandom_range(9, 0) == 0) ? $urandom_range(9, 5) : $urandom_range(3, 0));
+        sreg[index] =
+          LOOP_COUNT_W'(($urandom_range(9, 0) == 0) ? $urandom_range(9, 5) : $urandom_range(3, 0));
       end
     endfunction
   endclass
@@ -276,18 +276,18 @@ package ils_fetch_tb_pkg;
 
   function automatic string entry_text(fetch_entry_t entry);
     return $sformatf(
-        "pc %03h adv %0d:%0d %0d:%0d %0d:%0d end %0d wait %0d fault %0d sc %08h",
-        entry.pc,
-        entry.advance[0].valid,
-        entry.advance[0].ar,
-        entry.advance[1].valid,
-        entry.advance[1].ar,
-        entry.advance[2].valid,
-        entry.advance[2].ar,
-        entry.end_live,
-        entry.loop_count_wait,
-        entry.fault,
-        entry.bundle.sc
+      "pc %03h adv %0d:%0d %0d:%0d %0d:%0d end %0d wait %0d fault %0d sc %08h",
+      entry.pc,
+      entry.advance[0].valid,
+      entry.advance[0].ar,
+      entry.advance[1].valid,
+      entry.advance[1].ar,
+      entry.advance[2].valid,
+      entry.advance[2].ar,
+      entry.end_live,
+      entry.loop_count_wait,
+      entry.fault,
+      entry.bundle.sc
     );
   endfunction
 

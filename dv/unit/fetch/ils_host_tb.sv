@@ -111,86 +111,86 @@ module ils_host_tb;
   flags_t      [        LANES-1:0]                  lane_csr_flags_w;
 
   ils_csr #(
-      .LANES     (LANES),
-      .DMEM_WORDS(DMEM_WORDS),
-      .AXI_DATA_W(AXI_DATA_W)
+    .LANES     (LANES),
+    .DMEM_WORDS(DMEM_WORDS),
+    .AXI_DATA_W(AXI_DATA_W)
   ) u_csr (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .s_axil_awaddr        (s_axil_awaddr),
-      .s_axil_awvalid       (s_axil_awvalid),
-      .s_axil_awready       (s_axil_awready),
-      .s_axil_wdata         (s_axil_wdata),
-      .s_axil_wstrb         (s_axil_wstrb),
-      .s_axil_wvalid        (s_axil_wvalid),
-      .s_axil_wready        (s_axil_wready),
-      .s_axil_bresp         (s_axil_bresp),
-      .s_axil_bvalid        (s_axil_bvalid),
-      .s_axil_bready        (s_axil_bready),
-      .s_axil_araddr        (s_axil_araddr),
-      .s_axil_arvalid       (s_axil_arvalid),
-      .s_axil_arready       (s_axil_arready),
-      .s_axil_rdata         (s_axil_rdata),
-      .s_axil_rresp         (s_axil_rresp),
-      .s_axil_rvalid        (s_axil_rvalid),
-      .s_axil_rready        (s_axil_rready),
-      .irq                  (irq),
-      .csr_debug_start      (csr_debug_start),
-      .csr_debug_halt       (csr_debug_halt),
-      .csr_debug_resume     (csr_debug_resume),
-      .csr_debug_step       (csr_debug_step),
-      .csr_debug_abort      (csr_debug_abort),
-      .csr_debug_start_pc   (csr_debug_start_pc),
-      .csr_debug_break_en   (csr_debug_break_en),
-      .csr_debug_break_pc   (csr_debug_break_pc),
-      .debug_csr_state      (debug_csr_state),
-      .debug_csr_done       (debug_csr_done),
-      .debug_csr_fault      (debug_csr_fault),
-      .debug_csr_fault_cause(debug_csr_fault_cause),
-      .debug_csr_fault_pc   (debug_csr_fault_pc),
-      .debug_csr_clear      (debug_csr_clear),
-      .issue_csr_pc         (issue_debug_head_pc),
-      .issue_csr_sem_take   (issue_csr_sem_take),
-      .issue_csr_sem_post   (issue_csr_sem_post),
-      .csr_issue_sem_count  (csr_issue_sem_count),
-      .issue_csr_issued     (issue_debug_issued),
-      .issue_csr_stall      (issue_csr_stall),
-      .issue_csr_cops       (issue_csr_cops),
-      .lane_csr_flags_w     (lane_csr_flags_w)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .s_axil_awaddr        (s_axil_awaddr),
+    .s_axil_awvalid       (s_axil_awvalid),
+    .s_axil_awready       (s_axil_awready),
+    .s_axil_wdata         (s_axil_wdata),
+    .s_axil_wstrb         (s_axil_wstrb),
+    .s_axil_wvalid        (s_axil_wvalid),
+    .s_axil_wready        (s_axil_wready),
+    .s_axil_bresp         (s_axil_bresp),
+    .s_axil_bvalid        (s_axil_bvalid),
+    .s_axil_bready        (s_axil_bready),
+    .s_axil_araddr        (s_axil_araddr),
+    .s_axil_arvalid       (s_axil_arvalid),
+    .s_axil_arready       (s_axil_arready),
+    .s_axil_rdata         (s_axil_rdata),
+    .s_axil_rresp         (s_axil_rresp),
+    .s_axil_rvalid        (s_axil_rvalid),
+    .s_axil_rready        (s_axil_rready),
+    .irq                  (irq),
+    .csr_debug_start      (csr_debug_start),
+    .csr_debug_halt       (csr_debug_halt),
+    .csr_debug_resume     (csr_debug_resume),
+    .csr_debug_step       (csr_debug_step),
+    .csr_debug_abort      (csr_debug_abort),
+    .csr_debug_start_pc   (csr_debug_start_pc),
+    .csr_debug_break_en   (csr_debug_break_en),
+    .csr_debug_break_pc   (csr_debug_break_pc),
+    .debug_csr_state      (debug_csr_state),
+    .debug_csr_done       (debug_csr_done),
+    .debug_csr_fault      (debug_csr_fault),
+    .debug_csr_fault_cause(debug_csr_fault_cause),
+    .debug_csr_fault_pc   (debug_csr_fault_pc),
+    .debug_csr_clear      (debug_csr_clear),
+    .issue_csr_pc         (issue_debug_head_pc),
+    .issue_csr_sem_take   (issue_csr_sem_take),
+    .issue_csr_sem_post   (issue_csr_sem_post),
+    .csr_issue_sem_count  (csr_issue_sem_count),
+    .issue_csr_issued     (issue_debug_issued),
+    .issue_csr_stall      (issue_csr_stall),
+    .issue_csr_cops       (issue_csr_cops),
+    .lane_csr_flags_w     (lane_csr_flags_w)
   );
 
   ils_debug u_debug (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .csr_debug_start        (csr_debug_start),
-      .csr_debug_halt         (csr_debug_halt),
-      .csr_debug_resume       (csr_debug_resume),
-      .csr_debug_step         (csr_debug_step),
-      .csr_debug_abort        (csr_debug_abort),
-      .csr_debug_start_pc     (csr_debug_start_pc),
-      .csr_debug_break_en     (csr_debug_break_en),
-      .csr_debug_break_pc     (csr_debug_break_pc),
-      .debug_csr_state        (debug_csr_state),
-      .debug_csr_done         (debug_csr_done),
-      .debug_csr_fault        (debug_csr_fault),
-      .debug_csr_fault_cause  (debug_csr_fault_cause),
-      .debug_csr_fault_pc     (debug_csr_fault_pc),
-      .debug_csr_clear        (debug_csr_clear),
-      .debug_host_pmem_en     (debug_host_pmem_en),
-      .debug_fetch_start      (debug_fetch_start),
-      .debug_fetch_start_pc   (debug_fetch_start_pc),
-      .debug_fetch_flush      (debug_fetch_flush),
-      .debug_issue_enable     (debug_issue_enable),
-      .debug_issue_flush      (debug_issue_flush),
-      .debug_issue_start      (debug_issue_start),
-      .issue_debug_head_valid (issue_debug_head_valid),
-      .issue_debug_head_pc    (issue_debug_head_pc),
-      .issue_debug_issued     (issue_debug_issued),
-      .issue_debug_end        (issue_debug_end),
-      .issue_debug_fault      (issue_debug_fault),
-      .issue_debug_fault_cause(issue_debug_fault_cause),
-      .issue_debug_fault_pc   (issue_debug_fault_pc),
-      .issue_debug_busy       (issue_debug_busy)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .csr_debug_start        (csr_debug_start),
+    .csr_debug_halt         (csr_debug_halt),
+    .csr_debug_resume       (csr_debug_resume),
+    .csr_debug_step         (csr_debug_step),
+    .csr_debug_abort        (csr_debug_abort),
+    .csr_debug_start_pc     (csr_debug_start_pc),
+    .csr_debug_break_en     (csr_debug_break_en),
+    .csr_debug_break_pc     (csr_debug_break_pc),
+    .debug_csr_state        (debug_csr_state),
+    .debug_csr_done         (debug_csr_done),
+    .debug_csr_fault        (debug_csr_fault),
+    .debug_csr_fault_cause  (debug_csr_fault_cause),
+    .debug_csr_fault_pc     (debug_csr_fault_pc),
+    .debug_csr_clear        (debug_csr_clear),
+    .debug_host_pmem_en     (debug_host_pmem_en),
+    .debug_fetch_start      (debug_fetch_start),
+    .debug_fetch_start_pc   (debug_fetch_start_pc),
+    .debug_fetch_flush      (debug_fetch_flush),
+    .debug_issue_enable     (debug_issue_enable),
+    .debug_issue_flush      (debug_issue_flush),
+    .debug_issue_start      (debug_issue_start),
+    .issue_debug_head_valid (issue_debug_head_valid),
+    .issue_debug_head_pc    (issue_debug_head_pc),
+    .issue_debug_issued     (issue_debug_issued),
+    .issue_debug_end        (issue_debug_end),
+    .issue_debug_fault      (issue_debug_fault),
+    .issue_debug_fault_cause(issue_debug_fault_cause),
+    .issue_debug_fault_pc   (issue_debug_fault_pc),
+    .issue_debug_busy       (issue_debug_busy)
   );
 
   // ===========================================================================
@@ -403,8 +403,8 @@ module ils_host_tb;
           issue_debug_fault_pc    = queue_items[0].pc;
         end else if ((end_waits_for_halt && queue_items[0].kind == ITEM_END && !csr_debug_halt)
                      || $urandom_range(
-                99, 0
-            ) < stall_percent) begin
+            99, 0
+          ) < stall_percent) begin
           issue_csr_stall = stall_e'($urandom_range(5, 2));
         end else begin
           issue_debug_issued = 1'b1;
@@ -564,18 +564,18 @@ module ils_host_tb;
     logic [31:0] data;
     logic [ 1:0] resp;
     offsets = '{
-        12'h028,
-        12'h02C,
-        12'h034,
-        12'h03C,
-        12'h08C,
-        12'h0BC,
-        12'h0C0,
-        12'h0FC,
-        12'h140,
-        12'h200,
-        12'h800,
-        12'hFFC
+      12'h028,
+      12'h02C,
+      12'h034,
+      12'h03C,
+      12'h08C,
+      12'h0BC,
+      12'h0C0,
+      12'h0FC,
+      12'h140,
+      12'h200,
+      12'h800,
+      12'hFFC
     };
     if (LANES < 16) begin
       offsets.push_back(REG_FLAGS + 12'(4 * LANES));
@@ -592,9 +592,9 @@ module ils_host_tb;
   endtask
 
   task automatic test_run_to_end();
-    logic [31:0] data;
-    logic [63:0] value;
-    int unsigned starts;
+    logic        [31:0] data;
+    logic        [63:0] value;
+    int unsigned        starts;
     make_program(40, ITEM_END);
     stall_percent = 30;
     starts        = fetch_starts;
@@ -756,7 +756,7 @@ module ils_host_tb;
     int unsigned flushes;
     make_program(300, ITEM_END);
     stall_percent = 10;
-    starts = fetch_starts;
+    starts        = fetch_starts;
     start_program(16);
     wait_state(RUN_RUNNING, "after START");
 
@@ -1048,15 +1048,15 @@ module ils_host_tb;
   logic [SMALL_W-1:0] small_value;
 
   ils_csr_counter #(
-      .WIDTH      (SMALL_W),
-      .INCREMENT_W(2)
+    .WIDTH      (SMALL_W),
+    .INCREMENT_W(2)
   ) u_small_counter (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .csr_counter_clear    (small_clear),
-      .csr_counter_increment(small_increment),
-      .csr_counter_snapshot (small_snapshot),
-      .counter_csr_value    (small_value)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .csr_counter_clear    (small_clear),
+    .csr_counter_increment(small_increment),
+    .csr_counter_snapshot (small_snapshot),
+    .counter_csr_value    (small_value)
   );
 
   task automatic test_counter_carry();

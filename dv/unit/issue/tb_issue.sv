@@ -49,33 +49,33 @@ module tb_issue;
   dist_t                                     issue_lane_dist_x;
 
   ils_issue #(
-      .LANES(LANES)
+    .LANES(LANES)
   ) u_dut (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .fetch_decode_valid     (fetch_decode_valid),
-      .fetch_decode_entry     (fetch_decode_entry),
-      .decode_fetch_ready     (decode_fetch_ready),
-      .issue_fetch_count      (issue_fetch_count),
-      .debug_issue_enable     (debug_issue_enable),
-      .debug_issue_flush      (debug_issue_flush),
-      .debug_issue_start      (debug_issue_start),
-      .issue_debug_head_valid (issue_debug_head_valid),
-      .issue_debug_head_pc    (issue_debug_head_pc),
-      .issue_debug_issued     (issue_debug_issued),
-      .issue_debug_end        (issue_debug_end),
-      .issue_debug_fault      (issue_debug_fault),
-      .issue_debug_fault_cause(issue_debug_fault_cause),
-      .issue_debug_fault_pc   (issue_debug_fault_pc),
-      .issue_debug_busy       (issue_debug_busy),
-      .arb_issue_withhold     (arb_issue_withhold),
-      .csr_issue_sem_count    (csr_issue_sem_count),
-      .issue_csr_sem_take     (issue_csr_sem_take),
-      .issue_csr_sem_post     (issue_csr_sem_post),
-      .issue_csr_issued       (issue_csr_issued),
-      .issue_csr_stall        (issue_csr_stall),
-      .issue_csr_cops         (issue_csr_cops),
-      .issue_lane_dist_x      (issue_lane_dist_x)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .fetch_decode_valid     (fetch_decode_valid),
+    .fetch_decode_entry     (fetch_decode_entry),
+    .decode_fetch_ready     (decode_fetch_ready),
+    .issue_fetch_count      (issue_fetch_count),
+    .debug_issue_enable     (debug_issue_enable),
+    .debug_issue_flush      (debug_issue_flush),
+    .debug_issue_start      (debug_issue_start),
+    .issue_debug_head_valid (issue_debug_head_valid),
+    .issue_debug_head_pc    (issue_debug_head_pc),
+    .issue_debug_issued     (issue_debug_issued),
+    .issue_debug_end        (issue_debug_end),
+    .issue_debug_fault      (issue_debug_fault),
+    .issue_debug_fault_cause(issue_debug_fault_cause),
+    .issue_debug_fault_pc   (issue_debug_fault_pc),
+    .issue_debug_busy       (issue_debug_busy),
+    .arb_issue_withhold     (arb_issue_withhold),
+    .csr_issue_sem_count    (csr_issue_sem_count),
+    .issue_csr_sem_take     (issue_csr_sem_take),
+    .issue_csr_sem_post     (issue_csr_sem_post),
+    .issue_csr_issued       (issue_csr_issued),
+    .issue_csr_stall        (issue_csr_stall),
+    .issue_csr_cops         (issue_csr_cops),
+    .issue_lane_dist_x      (issue_lane_dist_x)
   );
 
   bind ils_issue ils_issue_checker #(.LANES(LANES)) u_checker (.*);
@@ -394,10 +394,10 @@ module tb_issue;
       if (now + writes[position].latency <= land_of(writes[position])) order = 1;
     end
     if (field(
-            bits.c1, 31, 27
-        ) != 0 && m_c1_taken.exists(
-            now + slot1_latency(field(bits.c1, 31, 27))
-        )) begin
+        bits.c1, 31, 27
+      ) != 0 && m_c1_taken.exists(
+        now + slot1_latency(field(bits.c1, 31, 27))
+      )) begin
       order = 1;
     end
     ls_op = field(bits.ls, 31, 27);
@@ -464,7 +464,7 @@ module tb_issue;
         mode = field(ls, 18, 17);
         imm = sign_extend(field(ls, 14, 0), 15);
         expected.ls.addr =
-            ADDR_W'((mode == 0) ? ring(m_ptr[ar] + imm, m_base[ar], m_len[ar]) : m_ptr[ar]);
+          ADDR_W'((mode == 0) ? ring(m_ptr[ar] + imm, m_base[ar], m_len[ar]) : m_ptr[ar]);
         expected.ls.lofs_en = field(ls, 16, 16) == 1;
         expected.ls.lofs_fwd = expected.ls.lofs_en && (m_lland == now);
       end
@@ -477,7 +477,7 @@ module tb_issue;
     if (sc_op == 'h0A) begin
       expected.lofs.valid = 1'b1;
       expected.lofs.value = (field(sc, 21, 21) == 1) ? m_sreg[field(sc, 19, 16)][15:0] :
-          16'(field(sc, 15, 0));
+        16'(field(sc, 15, 0));
     end
 
     // compute slots
@@ -558,10 +558,10 @@ module tb_issue;
     case (sc_op)
       'h01:
       sreg_next[field(sc, 26, 23)] =
-          alu(field(sc, 3, 0), m_sreg[field(sc, 22, 19)], m_sreg[field(sc, 18, 15)]);
+        alu(field(sc, 3, 0), m_sreg[field(sc, 22, 19)], m_sreg[field(sc, 18, 15)]);
       'h02:
       sreg_next[field(sc, 26, 23)] = m_sreg[field(sc, 22, 19)] +
-          32'(sign_extend(field(sc, 14, 0), 15));
+        32'(sign_extend(field(sc, 14, 0), 15));
       'h03: sreg_next[field(sc, 26, 23)] = 32'(sign_extend(field(sc, 15, 0), 16));
       'h04: sreg_next[field(sc, 26, 23)] = {16'(field(sc, 15, 0)), m_sreg[field(sc, 26, 23)][15:0]};
       default: ;
@@ -588,8 +588,9 @@ module tb_issue;
     end
     // a register-count setup carries the advances of a zero count
     for (int level = 0; level < LOOP_LEVELS; level++) begin
-      if (item.fetched.advance[level].valid &&
-          !(item.fetched.loop_count_wait && m_sreg[field(sc, 8, 5)][15:0] != 0)) begin
+      if (item.fetched.advance[level].valid && !(item.fetched.loop_count_wait && m_sreg[field(
+          sc, 8, 5
+        )][15:0] != 0)) begin
         int ar;
         ar = int'(item.fetched.advance[level].ar);
         increment[ar] += sign_extend(m_step[ar], 16);
@@ -607,7 +608,7 @@ module tb_issue;
       ar    = field(sc, 26, 24);
       value = (field(sc, 21, 21) == 1) ? int'(m_sreg[field(sc, 19, 16)][15:0]) : field(sc, 15, 0);
       case (field(
-          sc, 23, 22
+        sc, 23, 22
       ))
         0:       ptr_next[ar] = value;
         1:       m_step[ar] = value;
@@ -619,9 +620,9 @@ module tb_issue;
     // semaphores
     if (sc_op == 'h08 && field(sc, 7, 0) != 0) begin
       sem_update_t post;
-      post.valid = 1'b1;
-      post.sem = SEM_IDX_W'(field(sc, 26, 25));
-      post.count = 8'(field(sc, 7, 0));
+      post.valid                = 1'b1;
+      post.sem                  = SEM_IDX_W'(field(sc, 26, 25));
+      post.count                = 8'(field(sc, 7, 0));
       m_post_at[now+POST_DELAY] = post;
     end
 
@@ -695,14 +696,14 @@ module tb_issue;
       int          add            [SEM_N];
       bit          popped;
 
-      now = cycle;
-      rel = cycle - test_start;
+      now            = cycle;
+      rel            = cycle - test_start;
 
       // expected decisions of this cycle
-      head    = !m_stopped && m_inflight.size() > 0 && m_inflight[0].pop_cycle + 2 <= now;
-      enabled = debug_issue_enable && !debug_issue_flush && !m_stopped;
-      faulted = head && m_inflight[0].item.expect_fault != FAULT_NONE;
-      cause   = (head && !faulted) ? stall_cause(m_inflight[0].item, now) : STALL_NONE;
+      head           = !m_stopped && m_inflight.size() > 0 && m_inflight[0].pop_cycle + 2 <= now;
+      enabled        = debug_issue_enable && !debug_issue_flush && !m_stopped;
+      faulted        = head && m_inflight[0].item.expect_fault != FAULT_NONE;
+      cause          = (head && !faulted) ? stall_cause(m_inflight[0].item, now) : STALL_NONE;
 
       expected_fire  = head && enabled && !faulted && cause == STALL_NONE;
       expected_fault = head && enabled && faulted;
@@ -719,10 +720,10 @@ module tb_issue;
 
       expected_take  = '0;
       if (expected_fire && field(
-              m_inflight[0].item.fetched.bundle.sc, 31, 27
-          ) == 'h07 && field(
-              m_inflight[0].item.fetched.bundle.sc, 7, 0
-          ) != 0) begin
+          m_inflight[0].item.fetched.bundle.sc, 31, 27
+        ) == 'h07 && field(
+          m_inflight[0].item.fetched.bundle.sc, 7, 0
+        ) != 0) begin
         expected_take.valid = 1'b1;
         expected_take.sem   = SEM_IDX_W'(field(m_inflight[0].item.fetched.bundle.sc, 26, 25));
         expected_take.count = 8'(field(m_inflight[0].item.fetched.bundle.sc, 7, 0));
@@ -791,7 +792,7 @@ module tb_issue;
       if (expected_fire) begin
         int cops;
         cops = (field(m_inflight[0].item.fetched.bundle.c0, 31, 27) != 0 ? 1 : 0) +
-            (field(m_inflight[0].item.fetched.bundle.c1, 31, 27) != 0 ? 1 : 0);
+          (field(m_inflight[0].item.fetched.bundle.c1, 31, 27) != 0 ? 1 : 0);
         if (int'(issue_csr_cops) != cops) error("compute operation count");
         if (issue_debug_end != m_inflight[0].item.fetched.end_live) error("end pulse");
         if (m_inflight[0].item.fetched.loop_count_wait) begin
@@ -823,7 +824,7 @@ module tb_issue;
       if (!aborted) begin
         if (expected_fire) begin
           issue_cycle[m_inflight[0].item.index] = rel;
-          last_issue = m_inflight[0].item.index;
+          last_issue                            = m_inflight[0].item.index;
           model_issue(m_inflight[0].item, now);
           if (m_inflight[0].item.fetched.end_live) m_stopped = 1;
           void'(m_inflight.pop_front());
@@ -915,10 +916,10 @@ module tb_issue;
       if (program_q.size() == 0 && second_q.size() == 0 && !present_valid
           && (m_inflight.size() == 0 || m_stopped) && now > m_busy_until
           && !posts_pending(
-              now
-          ) && !events_pending(
-              rel
-          )) begin
+          now
+        ) && !events_pending(
+          rel
+        )) begin
         idle_cycles++;
       end else begin
         idle_cycles = 0;
@@ -1142,17 +1143,17 @@ module tb_issue;
     begin_test("back_to_back");
     for (int index = 0; index < 6; index++) begin
       void'(add(
-          sc_movi(
-              index, index
-          ),
-          ls_mem(
-              LD64, index, 0, 0, 0, index
-          ),
-          cop_vv(
-              MUL, 8 + index, 20, 21
-          ),
-          cop_vv(
-              ADD, 24 + index, 22, 23)
+        sc_movi(
+          index, index
+        ),
+        ls_mem(
+          LD64, index, 0, 0, 0, index
+        ),
+        cop_vv(
+          MUL, 8 + index, 20, 21
+        ),
+        cop_vv(
+          ADD, 24 + index, 22, 23)
       ));
     end
     run();
@@ -1196,16 +1197,16 @@ module tb_issue;
   endtask
 
   task automatic test_slot1_latencies();
-    int rcp;
-    int mov;
-    int red;
-    int vmov;
-    int bcast;
-    int bfly;
-    int q2f32;
-    int f2q;
-    int rsq;
-    int q2f16;
+    int          rcp;
+    int          mov;
+    int          red;
+    int          vmov;
+    int          bcast;
+    int          bfly;
+    int          q2f32;
+    int          f2q;
+    int          rsq;
+    int          q2f16;
     cop_fields_t fields;
     begin_test("slot1_latencies");
     rcp        = add(0, 0, 0, cop_v(RCP, 3, 4));
@@ -1433,26 +1434,26 @@ module tb_issue;
   endtask
 
   task automatic test_address_gen();
-    int offset;
-    int post_imm;
-    int post_step;
-    int after;
-    int ring_step;
-    int ring_offset;
-    int ring_back;
-    int ring_after;
-    int combined;
-    int combined_after;
-    int three;
-    int three_after;
-    int other;
-    int from_sreg;
-    int wrap16;
-    int edge_end;
-    int edge_base;
-    int edge_top;
-    int edge_wrap;
-    int edge_low;
+    int           offset;
+    int           post_imm;
+    int           post_step;
+    int           after;
+    int           ring_step;
+    int           ring_offset;
+    int           ring_back;
+    int           ring_after;
+    int           combined;
+    int           combined_after;
+    int           three;
+    int           three_after;
+    int           other;
+    int           from_sreg;
+    int           wrap16;
+    int           edge_end;
+    int           edge_base;
+    int           edge_top;
+    int           edge_wrap;
+    int           edge_low;
     fetch_entry_t fetched;
     begin_test("address_gen");
     void'(add(sc_seta(1, 0, 100), 0, 0, 0));
@@ -1492,7 +1493,7 @@ module tb_issue;
 
     // advance of another register than the access
     void'(add(sc_seta(5, 1, 9), 0, 0, 0));
-    fetched = entry(next_index, bundle(0, ls_mem(LD64, 3, 6, 1, 0, 1), 0, 0));
+    fetched            = entry(next_index, bundle(0, ls_mem(LD64, 3, 6, 1, 0, 1), 0, 0));
     fetched.advance[1] = '{valid: 1'b1, ar: 3'd5};
     void'(add_item(fetched, FAULT_NONE, 0));
     other = add(0, ls_mem(LD64, 3, 5, 0, 0, 0), 0, 0);
@@ -1641,9 +1642,9 @@ module tb_issue;
     int reader;
     int bad;
     begin_test("fault_after_older");
-    load = add(0, ls_mem(LD64, 1, 0, 0, 0, 0), 0, 0);
+    load   = add(0, ls_mem(LD64, 1, 0, 0, 0, 0), 0, 0);
     reader = add(0, 0, cop_vv(ADD, 2, 1, 1), 0);
-    bad = add(0, 0, 0, 32'h0000_0001, FAULT_ILLEGAL);
+    bad    = add(0, 0, 0, 32'h0000_0001, FAULT_ILLEGAL);
     void'(add(sc_movi(1, 1), 0, 0, 0));
     run();
     expect_gap(load, reader, LAT_LS);
@@ -1677,10 +1678,10 @@ module tb_issue;
   endtask
 
   task automatic test_flush();
-    int red;
-    int stalled;
-    int behind;
-    int reader;
+    int           red;
+    int           stalled;
+    int           behind;
+    int           reader;
     fetch_entry_t fetched;
     begin_test("flush_discards_stages");
     red     = add(0, 0, 0, cop_v(RED, 1, 2));
@@ -1893,17 +1894,17 @@ module tb_issue;
                  '{op: BCAST, dst: 1, a: 2, c: 15, default: 0}), 0);
     check_bundle("all_modifiers", 0, 0, cop_encode(
                  '{
-                     op: MAC,
-                     fmt: 1,
-                     dst: 1,
-                     a: 2,
-                     c: 3,
-                     acc_en: 1,
-                     acc: 3,
-                     conj_a: 1,
-                     conj_c: 1,
-                     neg: 1,
-                     default: 0
+                   op: MAC,
+                   fmt: 1,
+                   dst: 1,
+                   a: 2,
+                   c: 3,
+                   acc_en: 1,
+                   acc: 3,
+                   conj_a: 1,
+                   conj_c: 1,
+                   neg: 1,
+                   default: 0
                  }
                  ), 0, 0);
     check_bundle("full_bundle", sc_alu(1, 2, 3, 'hB), ls_mem(ST32, 7, 7, 1, 1, -1), cop_vv(
@@ -1965,21 +1966,21 @@ module tb_issue;
         mem  = 1;
         if (op <= 2) dst = rand_below(8);
         return ls_mem(
-            op,
-            dst >= 0 ? dst : rand_below(
-                8
-            ),
-            ar,
-            mode,
-            rand_below(
-                2
-            ),
-            mode == 2 ? 0 : chance(
-                80
-            ) ? rand_below(
-                17
-            ) - 8 : rand_below(
-                1 << 15)
+          op,
+          dst >= 0 ? dst : rand_below(
+            8
+          ),
+          ar,
+          mode,
+          rand_below(
+            2
+          ),
+          mode == 2 ? 0 : chance(
+            80
+          ) ? rand_below(
+            17
+          ) - 8 : rand_below(
+            1 << 15)
         );
       end
       7: begin
@@ -2129,11 +2130,11 @@ module tb_issue;
   // ===========================================================================
 
   initial begin
-    cycle = 0;
-    running = 0;
-    trace = $test$plusargs("trace");
-    passed = 0;
-    failed = 0;
+    cycle      = 0;
+    running    = 0;
+    trace      = $test$plusargs("trace");
+    passed     = 0;
+    failed     = 0;
     lanes_log2 = $clog2(LANES);
     $display("issue unit testbench, LANES = %0d", LANES);
 

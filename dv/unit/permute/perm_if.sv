@@ -10,11 +10,11 @@ interface perm_if
   input logic clk
 );
 
-  logic                          rst_n;
-  dist_cop_t                     issue_perm_cop_x;
-  logic [LANES-1:0][VDATA_W-1:0] lane_perm_operand_r;
-  logic                          perm_lane_valid_w;
-  logic [LANES-1:0][VDATA_W-1:0] perm_lane_result_w;
-  flags_t                        perm_lane_flags_w;
+  logic                               rst_n;
+  dist_cop_t                          issue_perm_cop_x;
+  logic      [LANES-1:0][VDATA_W-1:0] lane_perm_operand_r;
+  logic                               perm_lane_valid_w;
+  logic      [LANES-1:0][VDATA_W-1:0] perm_lane_result_w;
+  flags_t                             perm_lane_flags_w;
 
 endinterface

@@ -19,19 +19,19 @@ package perm_tb_pkg;
   class perm_item #(
     parameter int unsigned LANES = 16
   );
-    item_kind_e         kind;
-    int unsigned        gap;
-    int unsigned        reset_cycles;
-    int unsigned        dropped;
-    bit                 valid;
-    cfunc_e             func;
-    bit                 fmt;
-    bit [3:0]           sel;
-    bit                 result;
-    flags_t             flags;
-    logic [VDATA_W-1:0] operands [LANES];
-    logic [VDATA_W-1:0] expected [LANES];
-    int unsigned        line;
+    item_kind_e                kind;
+    int unsigned               gap;
+    int unsigned               reset_cycles;
+    int unsigned               dropped;
+    bit                        valid;
+    cfunc_e                    func;
+    bit                        fmt;
+    bit          [        3:0] sel;
+    bit                        result;
+    flags_t                    flags;
+    logic        [VDATA_W-1:0] operands     [LANES];
+    logic        [VDATA_W-1:0] expected     [LANES];
+    int unsigned               line;
   endclass
 
   // ===========================================================================
@@ -47,21 +47,21 @@ package perm_tb_pkg;
 
     function new(string path);
       this.path = path;
-      fd = $fopen(path, "r");
+      fd        = $fopen(path, "r");
       if (fd == 0) begin
         $fatal(1, "cannot open vector file %s", path);
       end
     endfunction
 
     // Every line must parse, because a skipped line would hide a check.
-    function perm_item #(LANES) next();
-      perm_item #(LANES)  item;
-      string              text;
-      string              word;
-      int                 code;
-      int                 value;
-      int                 fields;
-      logic [VDATA_W-1:0] word_value;
+    function perm_item#(LANES) next();
+      perm_item #(LANES)               item;
+      string                           text;
+      string                           word;
+      int                              code;
+      int                              value;
+      int                              fields;
+      logic              [VDATA_W-1:0] word_value;
 
       forever begin
         if ($fgets(text, fd) == 0) begin
@@ -83,7 +83,7 @@ package perm_tb_pkg;
 
       if (word == "reset") begin
         item.kind = ITEM_RESET;
-        code = $sscanf(text, "reset %d %d %d", item.gap, item.reset_cycles, item.dropped);
+        code      = $sscanf(text, "reset %d %d %d", item.gap, item.reset_cycles, item.dropped);
         if (code != 3) begin
           $fatal(1, "%s:%0d: bad reset line", path, line);
         end
@@ -95,8 +95,8 @@ package perm_tb_pkg;
       end
 
       item.kind = ITEM_OP;
-      fields = 0;
-      text   = text.substr(3, text.len() - 1);
+      fields    = 0;
+      text      = text.substr(3, text.len() - 1);
       fields += take_decimal(text, value);
       item.gap = value;
       fields += take_decimal(text, value);
@@ -136,7 +136,7 @@ package perm_tb_pkg;
         stop++;
       end
       take_word = (stop > start) ? text.substr(start, stop - 1) : "";
-      text = (stop < text.len()) ? text.substr(stop, text.len() - 1) : "";
+      text      = (stop < text.len()) ? text.substr(stop, text.len() - 1) : "";
     endfunction
 
     static function int take_decimal(ref string text, output int value);
@@ -164,14 +164,14 @@ package perm_tb_pkg;
   class perm_scoreboard #(
     parameter int unsigned LANES = 16
   );
-    perm_item #(LANES) pending [int unsigned];
+    perm_item #(LANES) pending[int unsigned];
     int unsigned       passed;
     int unsigned       failed;
     int unsigned       reported;
 
     // Two results due in one cycle only occur in the collision run, which the
     // checker ends.
-    function void expect_at(int unsigned cycle, perm_item #(LANES) item);
+    function void expect_at(int unsigned cycle, perm_item#(LANES) item);
       if (pending.exists(cycle)) begin
         report($sformatf("line %0d: two results due in cycle %0d", item.line, cycle));
         return;
@@ -187,8 +187,8 @@ package perm_tb_pkg;
       reported++;
     endfunction
 
-    function void check(int unsigned cycle, logic valid,
-                        logic [LANES-1:0][VDATA_W-1:0] results, flags_t flags);
+    function void check(int unsigned cycle, logic valid, logic [LANES-1:0][VDATA_W-1:0] results,
+                        flags_t flags);
       perm_item #(LANES) item;
       int                first_bad;
 
@@ -216,20 +216,36 @@ package perm_tb_pkg;
       if (first_bad < 0 && flags === item.flags) begin
         passed++;
       end else if (first_bad < 0) begin
-        report($sformatf("cycle %0d: line %0d %s flags %05b expected %05b", cycle, item.line,
-                         item.func.name(), flags, item.flags));
+        report($sformatf(
+               "cycle %0d: line %0d %s flags %05b expected %05b",
+               cycle,
+               item.line,
+               item.func.name(),
+               flags,
+               item.flags
+               ));
       end else begin
-        report($sformatf("cycle %0d: line %0d %s lane %0d got %016x expected %016x", cycle,
-                         item.line, item.func.name(), first_bad, results[first_bad],
-                         item.expected[first_bad]));
+        report($sformatf(
+               "cycle %0d: line %0d %s lane %0d got %016x expected %016x",
+               cycle,
+               item.line,
+               item.func.name(),
+               first_bad,
+               results[first_bad],
+               item.expected[first_bad]
+               ));
       end
     endfunction
 
     // in-flight operations die with the reset
-    function void drop(perm_item #(LANES) item);
+    function void drop(perm_item#(LANES) item);
       if (pending.size() != item.dropped) begin
-        report($sformatf("line %0d: reset drops %0d results, vectors say %0d", item.line,
-                         pending.size(), item.dropped));
+        report($sformatf(
+               "line %0d: reset drops %0d results, vectors say %0d",
+               item.line,
+               pending.size(),
+               item.dropped
+               ));
       end else begin
         passed++;
       end
@@ -238,8 +254,8 @@ package perm_tb_pkg;
 
     function void finish();
       foreach (pending[cycle]) begin
-        report($sformatf("line %0d: result due in cycle %0d never checked", pending[cycle].line,
-                         cycle));
+        report($sformatf(
+               "line %0d: result due in cycle %0d never checked", pending[cycle].line, cycle));
       end
     endfunction
   endclass
@@ -272,7 +288,7 @@ package perm_tb_pkg;
     endfunction
 
     // One clock: check the outputs, then drive the X and R stages.
-    task step(perm_item #(LANES) item);
+    task step(perm_item#(LANES) item);
       dist_cop_t cop;
 
       @(negedge vif.clk);
@@ -298,7 +314,7 @@ package perm_tb_pkg;
         end
       end
       vif.issue_perm_cop_x = cop;
-      x_item = item;
+      x_item               = item;
     endtask
 
     task idle(int unsigned cycles);
@@ -307,7 +323,7 @@ package perm_tb_pkg;
       end
     endtask
 
-    task apply_reset(perm_item #(LANES) item);
+    task apply_reset(perm_item#(LANES) item);
       step(null);
       vif.rst_n = 1'b0;
       in_reset  = 1'b1;

@@ -18,22 +18,18 @@ module tb_permute;
     end
   end
 
-  perm_if #(
-    .LANES (LANES)
-  ) bus (
-    .clk (clk)
-  );
+  perm_if #(.LANES(LANES)) bus (.clk(clk));
 
   ils_permute #(
-    .LANES (LANES)
+    .LANES(LANES)
   ) dut (
-    .clk                 (clk),
-    .rst_n               (bus.rst_n),
-    .issue_perm_cop_x    (bus.issue_perm_cop_x),
-    .lane_perm_operand_r (bus.lane_perm_operand_r),
-    .perm_lane_valid_w   (bus.perm_lane_valid_w),
-    .perm_lane_result_w  (bus.perm_lane_result_w),
-    .perm_lane_flags_w   (bus.perm_lane_flags_w)
+    .clk                (clk),
+    .rst_n              (bus.rst_n),
+    .issue_perm_cop_x   (bus.issue_perm_cop_x),
+    .lane_perm_operand_r(bus.lane_perm_operand_r),
+    .perm_lane_valid_w  (bus.perm_lane_valid_w),
+    .perm_lane_result_w (bus.perm_lane_result_w),
+    .perm_lane_flags_w  (bus.perm_lane_flags_w)
   );
 
   // ===========================================================================
