@@ -6,14 +6,14 @@ module ils_acc
   import ils_pkg::*;
 (
   input  logic               clk,
-  input  logic [ACC_W-1:0]   lane_acc_a_idx_r,
+  input  logic [  ACC_W-1:0] lane_acc_a_idx_r,
   input  logic               lane_acc_a_fwd_r,
   output logic [VDATA_W-1:0] acc_lane_a_data_r,
-  input  logic [ACC_W-1:0]   lane_acc_m_idx_r,
+  input  logic [  ACC_W-1:0] lane_acc_m_idx_r,
   input  logic               lane_acc_m_fwd_r,
   output logic [VDATA_W-1:0] acc_lane_m_data_r,
   input  logic               lane_acc_we_w,
-  input  logic [ACC_W-1:0]   lane_acc_idx_w,
+  input  logic [  ACC_W-1:0] lane_acc_idx_w,
   input  logic [VDATA_W-1:0] lane_acc_data_w
 );
 

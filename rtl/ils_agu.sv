@@ -6,25 +6,25 @@ module ils_agu
   import ils_pkg::*;
   import ils_issue_pkg::*;
 (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       issue_agu_clear_i,
-    input  logic                       issue_agu_fire_i,
-    input  ring_dec_t [RING_UNITS-1:0] issue_agu_ring_i,
-    input  logic      [  LS_IMM_W-1:0] issue_agu_imm_i,
-    input  logic                       issue_agu_offset_i,
-    input  logic                       issue_agu_seta_i,
-    input  logic      [    AREG_W-1:0] issue_agu_seta_ar_i,
-    input  afield_e                    issue_agu_seta_field_i,
-    input  logic      [    ADDR_W-1:0] issue_agu_seta_value_i,
-    output logic      [    ADDR_W-1:0] agu_issue_addr_i
+  input  logic                       clk,
+  input  logic                       rst_n,
+  input  logic                       issue_agu_clear_i,
+  input  logic                       issue_agu_fire_i,
+  input  ring_dec_t [RING_UNITS-1:0] issue_agu_ring_i,
+  input  logic      [  LS_IMM_W-1:0] issue_agu_imm_i,
+  input  logic                       issue_agu_offset_i,
+  input  logic                       issue_agu_seta_i,
+  input  logic      [    AREG_W-1:0] issue_agu_seta_ar_i,
+  input  afield_e                    issue_agu_seta_field_i,
+  input  logic      [    ADDR_W-1:0] issue_agu_seta_value_i,
+  output logic      [    ADDR_W-1:0] agu_issue_addr_i
 );
 
   // pointer plus four steps and an immediate, less base and length
   localparam int unsigned RING_W = ADDR_W + 4;
   localparam logic signed [RING_W-1:0] RING_ZERO = '0;
 
-  areg_t [AREG_N-1:0] areg_q;
+  areg_t [    AREG_N-1:0]             areg_q;
 
   // ===========================================================================
   // Ring units
@@ -33,7 +33,7 @@ module ils_agu
   // The sum and both wrapped sums are needed modulo 2^16 only. The two
   // comparisons are separate wide sums of the same operands, so the select
   // waits on one carry chain rather than three.
-  logic [RING_UNITS-1:0][ADDR_W-1:0] ring_result;
+  logic  [RING_UNITS-1:0][ADDR_W-1:0] ring_result;
 
   always_comb begin
     for (int unsigned unit = 0; unit < RING_UNITS; unit++) begin

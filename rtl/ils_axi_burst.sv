@@ -6,45 +6,45 @@ module ils_axi_burst
   import ils_pkg::*;
   import ils_axi_pkg::*;
 #(
-  parameter int unsigned AXI_DATA_W = 512,
-  localparam int unsigned BUS_BYTES = AXI_DATA_W / 8,
-  localparam int unsigned BUS_OFS_W = $clog2(BUS_BYTES)
+  parameter  int unsigned AXI_DATA_W = 512,
+  localparam int unsigned BUS_BYTES  = AXI_DATA_W / 8,
+  localparam int unsigned BUS_OFS_W  = $clog2(BUS_BYTES)
 ) (
-  input  logic                  clk,
-  input  logic                  rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // burst start and beat advance
-  input  logic                  burst_start,
-  input  axi_cmd_t              burst_cmd,
-  input  logic                  beat_advance,
+  input logic     burst_start,
+  input axi_cmd_t burst_cmd,
+  input logic     beat_advance,
 
   // current beat
   output logic                  burst_active,
-  output logic [AXI_ID_W-1:0]   beat_id,
+  output logic [  AXI_ID_W-1:0] beat_id,
   output logic [AXI_ADDR_W-1:0] beat_addr,
   output logic                  beat_last,
-  output logic [BUS_BYTES-1:0]  beat_window
+  output logic [ BUS_BYTES-1:0] beat_window
 );
 
   // AXI4 keeps an incrementing burst inside one 4 KB page
   localparam int unsigned PAGE_W = 12;
   localparam int unsigned SIZE_W = 3;
 
-  logic                  active_q;
-  logic [AXI_ID_W-1:0]   id_q;
-  logic [AXI_ADDR_W-1:0] addr_q;
-  logic [7:0]            remaining_q;
-  logic [SIZE_W-1:0]     size_q;
-  axi_burst_e            burst_q;
-  logic [PAGE_W-1:0]     wrap_mask_q;
+  logic                        active_q;
+  logic       [  AXI_ID_W-1:0] id_q;
+  logic       [AXI_ADDR_W-1:0] addr_q;
+  logic       [           7:0] remaining_q;
+  logic       [    SIZE_W-1:0] size_q;
+  axi_burst_e                  burst_q;
+  logic       [    PAGE_W-1:0] wrap_mask_q;
 
   // ===========================================================================
   // Start
   // ===========================================================================
 
-  logic [SIZE_W-1:0] start_size;
-  axi_burst_e        start_burst;
-  logic [PAGE_W-1:0] start_wrap_mask;
+  logic       [    SIZE_W-1:0] start_size;
+  axi_burst_e                  start_burst;
+  logic       [    PAGE_W-1:0] start_wrap_mask;
 
   always_comb begin
     // sizes above the bus width are clamped to it
@@ -63,9 +63,9 @@ module ils_axi_burst
   // Next address
   // ===========================================================================
 
-  logic [PAGE_W-1:0]     size_mask;
-  logic [PAGE_W-1:0]     aligned_page;
-  logic [PAGE_W-1:0]     incr_page;
+  logic [    PAGE_W-1:0] size_mask;
+  logic [    PAGE_W-1:0] aligned_page;
+  logic [    PAGE_W-1:0] incr_page;
   logic [AXI_ADDR_W-1:0] next_addr;
 
   always_comb begin
@@ -76,8 +76,9 @@ module ils_axi_burst
     case (burst_q)
       BURST_FIXED: next_addr = addr_q;
       BURST_WRAP: begin
-        next_addr = {addr_q[AXI_ADDR_W-1:PAGE_W],
-                     (aligned_page & ~wrap_mask_q) | (incr_page & wrap_mask_q)};
+        next_addr = {
+          addr_q[AXI_ADDR_W-1:PAGE_W], (aligned_page & ~wrap_mask_q) | (incr_page & wrap_mask_q)
+        };
       end
       default:     next_addr = {addr_q[AXI_ADDR_W-1:PAGE_W], incr_page};
     endcase

@@ -6,97 +6,97 @@ module ils_axi_slave
   import ils_pkg::*;
   import ils_axi_pkg::*;
 #(
-  parameter int unsigned LANES      = 16,
-  parameter int unsigned DMEM_WORDS = 1024,
-  parameter int unsigned AXI_DATA_W = 512,
-  localparam int unsigned ROW_W     = $clog2(DMEM_WORDS / SUB_BANKS),
-  localparam int unsigned STRB_W    = AXI_DATA_W / 8,
-  localparam int unsigned BUNDLES   = AXI_DATA_W / BUNDLE_W
+  parameter  int unsigned LANES      = 16,
+  parameter  int unsigned DMEM_WORDS = 1024,
+  parameter  int unsigned AXI_DATA_W = 512,
+  localparam int unsigned ROW_W      = $clog2(DMEM_WORDS / SUB_BANKS),
+  localparam int unsigned STRB_W     = AXI_DATA_W / 8,
+  localparam int unsigned BUNDLES    = AXI_DATA_W / BUNDLE_W
 ) (
-  input  logic                            clk,
-  input  logic                            rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // write address
-  input  logic [AXI_ID_W-1:0]             s_axi_awid,
-  input  logic [AXI_ADDR_W-1:0]           s_axi_awaddr,
-  input  logic [7:0]                      s_axi_awlen,
-  input  logic [2:0]                      s_axi_awsize,
-  input  logic [1:0]                      s_axi_awburst,
-  input  logic                            s_axi_awvalid,
-  output logic                            s_axi_awready,
+  input  logic [  AXI_ID_W-1:0] s_axi_awid,
+  input  logic [AXI_ADDR_W-1:0] s_axi_awaddr,
+  input  logic [           7:0] s_axi_awlen,
+  input  logic [           2:0] s_axi_awsize,
+  input  logic [           1:0] s_axi_awburst,
+  input  logic                  s_axi_awvalid,
+  output logic                  s_axi_awready,
 
   // write data
-  input  logic [AXI_DATA_W-1:0]           s_axi_wdata,
-  input  logic [STRB_W-1:0]               s_axi_wstrb,
-  input  logic                            s_axi_wlast,
-  input  logic                            s_axi_wvalid,
-  output logic                            s_axi_wready,
+  input  logic [AXI_DATA_W-1:0] s_axi_wdata,
+  input  logic [    STRB_W-1:0] s_axi_wstrb,
+  input  logic                  s_axi_wlast,
+  input  logic                  s_axi_wvalid,
+  output logic                  s_axi_wready,
 
   // write response
-  output logic [AXI_ID_W-1:0]             s_axi_bid,
-  output logic [1:0]                      s_axi_bresp,
-  output logic                            s_axi_bvalid,
-  input  logic                            s_axi_bready,
+  output logic [AXI_ID_W-1:0] s_axi_bid,
+  output logic [         1:0] s_axi_bresp,
+  output logic                s_axi_bvalid,
+  input  logic                s_axi_bready,
 
   // read address
-  input  logic [AXI_ID_W-1:0]             s_axi_arid,
-  input  logic [AXI_ADDR_W-1:0]           s_axi_araddr,
-  input  logic [7:0]                      s_axi_arlen,
-  input  logic [2:0]                      s_axi_arsize,
-  input  logic [1:0]                      s_axi_arburst,
-  input  logic                            s_axi_arvalid,
-  output logic                            s_axi_arready,
+  input  logic [  AXI_ID_W-1:0] s_axi_arid,
+  input  logic [AXI_ADDR_W-1:0] s_axi_araddr,
+  input  logic [           7:0] s_axi_arlen,
+  input  logic [           2:0] s_axi_arsize,
+  input  logic [           1:0] s_axi_arburst,
+  input  logic                  s_axi_arvalid,
+  output logic                  s_axi_arready,
 
   // read data
-  output logic [AXI_ID_W-1:0]             s_axi_rid,
-  output logic [AXI_DATA_W-1:0]           s_axi_rdata,
-  output logic [1:0]                      s_axi_rresp,
-  output logic                            s_axi_rlast,
-  output logic                            s_axi_rvalid,
-  input  logic                            s_axi_rready,
+  output logic [  AXI_ID_W-1:0] s_axi_rid,
+  output logic [AXI_DATA_W-1:0] s_axi_rdata,
+  output logic [           1:0] s_axi_rresp,
+  output logic                  s_axi_rlast,
+  output logic                  s_axi_rvalid,
+  input  logic                  s_axi_rready,
 
   // sub-bank arbiter
-  output logic                            slave_arb_wr_valid,
-  output logic [ROW_W-1:0]                slave_arb_wr_row,
-  output logic [SUB_BANK_W-1:0]           slave_arb_wr_sub,
-  output logic [LANES-1:0][1:0]           slave_arb_wr_halves,
-  output logic [LANES-1:0][VDATA_W-1:0]   slave_arb_wr_data,
-  input  logic                            arb_slave_wr_ready,
-  input  logic                            arb_slave_wr_done,
-  output logic                            slave_arb_rd_valid,
-  output logic [ROW_W-1:0]                slave_arb_rd_row,
-  output logic [SUB_BANK_W-1:0]           slave_arb_rd_sub,
-  output logic [LANES-1:0]                slave_arb_rd_lanes,
-  input  logic                            arb_slave_rd_ready,
-  input  logic                            arb_slave_rd_valid,
-  input  logic [LANES-1:0][VDATA_W-1:0]   arb_slave_rd_data,
+  output logic                               slave_arb_wr_valid,
+  output logic [     ROW_W-1:0]              slave_arb_wr_row,
+  output logic [SUB_BANK_W-1:0]              slave_arb_wr_sub,
+  output logic [     LANES-1:0][        1:0] slave_arb_wr_halves,
+  output logic [     LANES-1:0][VDATA_W-1:0] slave_arb_wr_data,
+  input  logic                               arb_slave_wr_ready,
+  input  logic                               arb_slave_wr_done,
+  output logic                               slave_arb_rd_valid,
+  output logic [     ROW_W-1:0]              slave_arb_rd_row,
+  output logic [SUB_BANK_W-1:0]              slave_arb_rd_sub,
+  output logic [     LANES-1:0]              slave_arb_rd_lanes,
+  input  logic                               arb_slave_rd_ready,
+  input  logic                               arb_slave_rd_valid,
+  input  logic [     LANES-1:0][VDATA_W-1:0] arb_slave_rd_data,
 
   // program memory
-  input  logic                            debug_host_pmem_en,
-  output logic                            slave_pmem_req,
-  output logic                            slave_pmem_we,
-  output logic [PC_W-1:0]                 slave_pmem_addr,
-  output logic [BUNDLES-1:0]              slave_pmem_bundle_en,
-  output logic [AXI_DATA_W-1:0]           slave_pmem_wdata,
-  input  logic [AXI_DATA_W-1:0]           pmem_slave_rdata
+  input  logic                  debug_host_pmem_en,
+  output logic                  slave_pmem_req,
+  output logic                  slave_pmem_we,
+  output logic [      PC_W-1:0] slave_pmem_addr,
+  output logic [   BUNDLES-1:0] slave_pmem_bundle_en,
+  output logic [AXI_DATA_W-1:0] slave_pmem_wdata,
+  input  logic [AXI_DATA_W-1:0] pmem_slave_rdata
 );
 
-  localparam int unsigned LANE_W       = $clog2(LANES);
-  localparam int unsigned BEAT_LANES   = AXI_DATA_W / VDATA_W;
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned BEAT_LANES = AXI_DATA_W / VDATA_W;
 
   // ===========================================================================
   // Queue depths
   // ===========================================================================
 
-  localparam int unsigned CMD_DEPTH    = 4;
-  localparam int unsigned W_DEPTH      = 2;
-  localparam int unsigned B_DEPTH      = 4;
+  localparam int unsigned CMD_DEPTH = 4;
+  localparam int unsigned W_DEPTH = 2;
+  localparam int unsigned B_DEPTH = 4;
   localparam int unsigned FLIGHT_DEPTH = 4;
   // Covers the five cycles from reserving an entry to RREADY
-  localparam int unsigned R_DEPTH      = 5;
+  localparam int unsigned R_DEPTH = 5;
 
-  localparam int unsigned B_COUNT_W      = $clog2(B_DEPTH + 1);
-  localparam int unsigned R_COUNT_W      = $clog2(R_DEPTH + 1);
+  localparam int unsigned B_COUNT_W = $clog2(B_DEPTH + 1);
+  localparam int unsigned R_COUNT_W = $clog2(R_DEPTH + 1);
   localparam int unsigned FLIGHT_COUNT_W = $clog2(FLIGHT_DEPTH + 1);
 
   typedef struct packed {
@@ -131,18 +131,18 @@ module ils_axi_slave
   // Address and write data queues
   // ===========================================================================
 
-  axi_cmd_t                aw_in_cmd;
-  logic                    aw_fifo_valid;
-  axi_cmd_t                aw_fifo_cmd;
-  logic                    aw_fifo_ready;
-  w_entry_t                w_in_entry;
-  logic                    w_fifo_valid;
-  w_entry_t                w_fifo_entry;
-  logic                    w_fifo_ready;
-  axi_cmd_t                ar_in_cmd;
-  logic                    ar_fifo_valid;
-  axi_cmd_t                ar_fifo_cmd;
-  logic                    ar_fifo_ready;
+  axi_cmd_t aw_in_cmd;
+  logic     aw_fifo_valid;
+  axi_cmd_t aw_fifo_cmd;
+  logic     aw_fifo_ready;
+  w_entry_t w_in_entry;
+  logic     w_fifo_valid;
+  w_entry_t w_fifo_entry;
+  logic     w_fifo_ready;
+  axi_cmd_t ar_in_cmd;
+  logic     ar_fifo_valid;
+  axi_cmd_t ar_fifo_cmd;
+  logic     ar_fifo_ready;
 
   always_comb begin
     aw_in_cmd.id    = s_axi_awid;
@@ -162,45 +162,45 @@ module ils_axi_slave
   end
 
   ils_fifo #(
-    .entry_t (axi_cmd_t),
-    .DEPTH   (CMD_DEPTH)
+    .entry_t(axi_cmd_t),
+    .DEPTH  (CMD_DEPTH)
   ) u_aw_fifo (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (s_axi_awvalid),
-    .in_data   (aw_in_cmd),
-    .in_ready  (s_axi_awready),
-    .out_valid (aw_fifo_valid),
-    .out_data  (aw_fifo_cmd),
-    .out_ready (aw_fifo_ready)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (s_axi_awvalid),
+    .in_data  (aw_in_cmd),
+    .in_ready (s_axi_awready),
+    .out_valid(aw_fifo_valid),
+    .out_data (aw_fifo_cmd),
+    .out_ready(aw_fifo_ready)
   );
 
   ils_fifo #(
-    .entry_t (w_entry_t),
-    .DEPTH   (W_DEPTH)
+    .entry_t(w_entry_t),
+    .DEPTH  (W_DEPTH)
   ) u_w_fifo (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (s_axi_wvalid),
-    .in_data   (w_in_entry),
-    .in_ready  (s_axi_wready),
-    .out_valid (w_fifo_valid),
-    .out_data  (w_fifo_entry),
-    .out_ready (w_fifo_ready)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (s_axi_wvalid),
+    .in_data  (w_in_entry),
+    .in_ready (s_axi_wready),
+    .out_valid(w_fifo_valid),
+    .out_data (w_fifo_entry),
+    .out_ready(w_fifo_ready)
   );
 
   ils_fifo #(
-    .entry_t (axi_cmd_t),
-    .DEPTH   (CMD_DEPTH)
+    .entry_t(axi_cmd_t),
+    .DEPTH  (CMD_DEPTH)
   ) u_ar_fifo (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (s_axi_arvalid),
-    .in_data   (ar_in_cmd),
-    .in_ready  (s_axi_arready),
-    .out_valid (ar_fifo_valid),
-    .out_data  (ar_fifo_cmd),
-    .out_ready (ar_fifo_ready)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (s_axi_arvalid),
+    .in_data  (ar_in_cmd),
+    .in_ready (s_axi_arready),
+    .out_valid(ar_fifo_valid),
+    .out_data (ar_fifo_cmd),
+    .out_ready(ar_fifo_ready)
   );
 
   // WLAST is not used because AWLEN gives the beat count
@@ -211,90 +211,90 @@ module ils_axi_slave
   // Beat builders
   // ===========================================================================
 
-  logic                  b_credit_ok;
-  logic                  wr_beat_valid;
-  axi_target_e           wr_beat_target;
-  axi_resp_e             wr_beat_resp;
-  logic                  wr_beat_last;
-  logic [AXI_ID_W-1:0]   wr_beat_id;
-  logic [ROW_W-1:0]      wr_beat_row;
-  logic [SUB_BANK_W-1:0] wr_beat_sub;
-  logic [LANES-1:0][1:0] wr_beat_halves;
-  logic [AXI_DATA_W-1:0] wr_beat_data;
-  logic [PC_W-1:0]       wr_beat_bundle;
-  logic [BUNDLES-1:0]    wr_beat_bundle_en;
-  logic                  wr_take;
+  logic                              b_credit_ok;
+  logic                              wr_beat_valid;
+  axi_target_e                       wr_beat_target;
+  axi_resp_e                         wr_beat_resp;
+  logic                              wr_beat_last;
+  logic        [  AXI_ID_W-1:0]      wr_beat_id;
+  logic        [     ROW_W-1:0]      wr_beat_row;
+  logic        [SUB_BANK_W-1:0]      wr_beat_sub;
+  logic        [     LANES-1:0][1:0] wr_beat_halves;
+  logic        [AXI_DATA_W-1:0]      wr_beat_data;
+  logic        [      PC_W-1:0]      wr_beat_bundle;
+  logic        [   BUNDLES-1:0]      wr_beat_bundle_en;
+  logic                              wr_take;
 
   ils_axi_wr_beat #(
-    .LANES      (LANES),
-    .DMEM_WORDS (DMEM_WORDS),
-    .AXI_DATA_W (AXI_DATA_W)
+    .LANES     (LANES),
+    .DMEM_WORDS(DMEM_WORDS),
+    .AXI_DATA_W(AXI_DATA_W)
   ) u_wr_beat (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .aw_valid       (aw_fifo_valid),
-    .aw_cmd         (aw_fifo_cmd),
-    .aw_ready       (aw_fifo_ready),
-    .b_credit_ok    (b_credit_ok),
-    .w_valid        (w_fifo_valid),
-    .w_data         (w_fifo_entry.data),
-    .w_strb         (w_fifo_entry.strb),
-    .w_ready        (w_fifo_ready),
-    .beat_valid     (wr_beat_valid),
-    .beat_target    (wr_beat_target),
-    .beat_resp      (wr_beat_resp),
-    .beat_last      (wr_beat_last),
-    .beat_id        (wr_beat_id),
-    .beat_row       (wr_beat_row),
-    .beat_sub       (wr_beat_sub),
-    .beat_halves    (wr_beat_halves),
-    .beat_data      (wr_beat_data),
-    .beat_bundle    (wr_beat_bundle),
-    .beat_bundle_en (wr_beat_bundle_en),
-    .beat_take      (wr_take)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .aw_valid      (aw_fifo_valid),
+    .aw_cmd        (aw_fifo_cmd),
+    .aw_ready      (aw_fifo_ready),
+    .b_credit_ok   (b_credit_ok),
+    .w_valid       (w_fifo_valid),
+    .w_data        (w_fifo_entry.data),
+    .w_strb        (w_fifo_entry.strb),
+    .w_ready       (w_fifo_ready),
+    .beat_valid    (wr_beat_valid),
+    .beat_target   (wr_beat_target),
+    .beat_resp     (wr_beat_resp),
+    .beat_last     (wr_beat_last),
+    .beat_id       (wr_beat_id),
+    .beat_row      (wr_beat_row),
+    .beat_sub      (wr_beat_sub),
+    .beat_halves   (wr_beat_halves),
+    .beat_data     (wr_beat_data),
+    .beat_bundle   (wr_beat_bundle),
+    .beat_bundle_en(wr_beat_bundle_en),
+    .beat_take     (wr_take)
   );
 
-  logic                  r_credit_ok;
-  logic                  r_credit_take;
-  logic                  rd_beat_valid;
-  axi_target_e           rd_beat_target;
-  axi_resp_e             rd_beat_resp;
-  logic                  rd_beat_last;
-  logic [AXI_ID_W-1:0]   rd_beat_id;
-  logic [ROW_W-1:0]      rd_beat_row;
-  logic [SUB_BANK_W-1:0] rd_beat_sub;
-  logic [LANES-1:0]      rd_beat_lanes;
-  logic [LANE_W-1:0]     rd_beat_lane_base;
-  logic [BEAT_LANES-1:0] rd_beat_chunks;
-  logic [PC_W-1:0]       rd_beat_bundle;
-  logic [BUNDLES-1:0]    rd_beat_bundle_en;
-  logic                  rd_take;
+  logic                         r_credit_ok;
+  logic                         r_credit_take;
+  logic                         rd_beat_valid;
+  axi_target_e                  rd_beat_target;
+  axi_resp_e                    rd_beat_resp;
+  logic                         rd_beat_last;
+  logic        [  AXI_ID_W-1:0] rd_beat_id;
+  logic        [     ROW_W-1:0] rd_beat_row;
+  logic        [SUB_BANK_W-1:0] rd_beat_sub;
+  logic        [     LANES-1:0] rd_beat_lanes;
+  logic        [    LANE_W-1:0] rd_beat_lane_base;
+  logic        [BEAT_LANES-1:0] rd_beat_chunks;
+  logic        [      PC_W-1:0] rd_beat_bundle;
+  logic        [   BUNDLES-1:0] rd_beat_bundle_en;
+  logic                         rd_take;
 
   ils_axi_rd_beat #(
-    .LANES      (LANES),
-    .DMEM_WORDS (DMEM_WORDS),
-    .AXI_DATA_W (AXI_DATA_W)
+    .LANES     (LANES),
+    .DMEM_WORDS(DMEM_WORDS),
+    .AXI_DATA_W(AXI_DATA_W)
   ) u_rd_beat (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .ar_valid       (ar_fifo_valid),
-    .ar_cmd         (ar_fifo_cmd),
-    .ar_ready       (ar_fifo_ready),
-    .r_credit_ok    (r_credit_ok),
-    .r_credit_take  (r_credit_take),
-    .beat_valid     (rd_beat_valid),
-    .beat_target    (rd_beat_target),
-    .beat_resp      (rd_beat_resp),
-    .beat_last      (rd_beat_last),
-    .beat_id        (rd_beat_id),
-    .beat_row       (rd_beat_row),
-    .beat_sub       (rd_beat_sub),
-    .beat_lanes     (rd_beat_lanes),
-    .beat_lane_base (rd_beat_lane_base),
-    .beat_chunks    (rd_beat_chunks),
-    .beat_bundle    (rd_beat_bundle),
-    .beat_bundle_en (rd_beat_bundle_en),
-    .beat_take      (rd_take)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ar_valid      (ar_fifo_valid),
+    .ar_cmd        (ar_fifo_cmd),
+    .ar_ready      (ar_fifo_ready),
+    .r_credit_ok   (r_credit_ok),
+    .r_credit_take (r_credit_take),
+    .beat_valid    (rd_beat_valid),
+    .beat_target   (rd_beat_target),
+    .beat_resp     (rd_beat_resp),
+    .beat_last     (rd_beat_last),
+    .beat_id       (rd_beat_id),
+    .beat_row      (rd_beat_row),
+    .beat_sub      (rd_beat_sub),
+    .beat_lanes    (rd_beat_lanes),
+    .beat_lane_base(rd_beat_lane_base),
+    .beat_chunks   (rd_beat_chunks),
+    .beat_bundle   (rd_beat_bundle),
+    .beat_bundle_en(rd_beat_bundle_en),
+    .beat_take     (rd_take)
   );
 
   // ===========================================================================
@@ -314,14 +314,14 @@ module ils_axi_slave
   logic pmem_grant_read;
 
   always_comb begin
-    wr_is_dmem = wr_beat_target == TARGET_DMEM;
-    wr_is_pmem = wr_beat_target == TARGET_PMEM;
-    rd_is_dmem = rd_beat_target == TARGET_DMEM;
-    rd_is_pmem = rd_beat_target == TARGET_PMEM;
+    wr_is_dmem         = wr_beat_target == TARGET_DMEM;
+    wr_is_pmem         = wr_beat_target == TARGET_PMEM;
+    rd_is_dmem         = rd_beat_target == TARGET_DMEM;
+    rd_is_pmem         = rd_beat_target == TARGET_PMEM;
 
     // A partial-strobe beat with no whole bundle writes nothing, so it takes
     // no program-memory cycle and completes like an unmapped beat.
-    wr_pmem_bundles = wr_is_pmem && debug_host_pmem_en && (wr_beat_bundle_en != '0);
+    wr_pmem_bundles    = wr_is_pmem && debug_host_pmem_en && (wr_beat_bundle_en != '0);
 
     slave_arb_wr_valid = wr_beat_valid && wr_is_dmem && wr_flight_ready;
     slave_arb_rd_valid = rd_beat_valid && rd_is_dmem && rd_flight_ready;
@@ -351,7 +351,7 @@ module ils_axi_slave
     slave_arb_wr_sub    = wr_beat_sub;
     slave_arb_wr_halves = wr_beat_halves;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      slave_arb_wr_data[lane] = wr_beat_data[(lane % BEAT_LANES)*VDATA_W +: VDATA_W];
+      slave_arb_wr_data[lane] = wr_beat_data[(lane%BEAT_LANES)*VDATA_W+:VDATA_W];
     end
 
     slave_arb_rd_row   = rd_beat_row;
@@ -404,40 +404,40 @@ module ils_axi_slave
   // Write completion
   // ===========================================================================
 
-  write_flight_t                wr_flight_entry;
-  logic                         wr_flight_valid;
-  write_flight_t                wr_flight_head;
-  logic                         wr_flight_pop;
-  logic [FLIGHT_COUNT_W-1:0]    wr_done_pending_q;
-  logic                         wr_done_ready;
-  axi_resp_e                    wr_resp_q;
-  logic                         b_push;
-  axi_b_t                       b_entry;
+  write_flight_t                      wr_flight_entry;
+  logic                               wr_flight_valid;
+  write_flight_t                      wr_flight_head;
+  logic                               wr_flight_pop;
+  logic          [FLIGHT_COUNT_W-1:0] wr_done_pending_q;
+  logic                               wr_done_ready;
+  axi_resp_e                          wr_resp_q;
+  logic                               b_push;
+  axi_b_t                             b_entry;
   // The credit keeps room for every push, the bound checker samples the flag
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                         b_fifo_ready;
+  logic                               b_fifo_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     wr_flight_entry.dmem = wr_is_dmem;
     wr_flight_entry.last = wr_beat_last;
-    wr_flight_entry.id   = wr_beat_id;
-    wr_flight_entry.resp = (wr_is_pmem && !debug_host_pmem_en)
-                           ? resp_merge(wr_beat_resp, RESP_SLVERR) : wr_beat_resp;
+    wr_flight_entry.id = wr_beat_id;
+    wr_flight_entry.resp = (wr_is_pmem && !debug_host_pmem_en) ?
+      resp_merge(wr_beat_resp, RESP_SLVERR) : wr_beat_resp;
   end
 
   ils_fifo #(
-    .entry_t (write_flight_t),
-    .DEPTH   (FLIGHT_DEPTH)
+    .entry_t(write_flight_t),
+    .DEPTH  (FLIGHT_DEPTH)
   ) u_wr_flight (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (wr_take),
-    .in_data   (wr_flight_entry),
-    .in_ready  (wr_flight_ready),
-    .out_valid (wr_flight_valid),
-    .out_data  (wr_flight_head),
-    .out_ready (wr_flight_pop)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (wr_take),
+    .in_data  (wr_flight_entry),
+    .in_ready (wr_flight_ready),
+    .out_valid(wr_flight_valid),
+    .out_data (wr_flight_head),
+    .out_ready(wr_flight_pop)
   );
 
   // Done pulses are counted because one can arrive before its beat is at the head
@@ -455,8 +455,7 @@ module ils_axi_slave
         wr_done_pending_q <= wr_done_pending_q - 1'b1;
       end
       if (wr_flight_pop) begin
-        wr_resp_q <= wr_flight_head.last ? RESP_OKAY
-                                         : resp_merge(wr_resp_q, wr_flight_head.resp);
+        wr_resp_q <= wr_flight_head.last ? RESP_OKAY : resp_merge(wr_resp_q, wr_flight_head.resp);
       end
     end
   end
@@ -471,22 +470,22 @@ module ils_axi_slave
   // Write response
   // ===========================================================================
 
-  axi_b_t               b_head;
-  logic [B_COUNT_W-1:0] b_credit_q;
-  logic                 b_release;
+  axi_b_t                 b_head;
+  logic   [B_COUNT_W-1:0] b_credit_q;
+  logic                   b_release;
 
   ils_fifo #(
-    .entry_t (axi_b_t),
-    .DEPTH   (B_DEPTH)
+    .entry_t(axi_b_t),
+    .DEPTH  (B_DEPTH)
   ) u_b_fifo (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (b_push),
-    .in_data   (b_entry),
-    .in_ready  (b_fifo_ready),
-    .out_valid (s_axi_bvalid),
-    .out_data  (b_head),
-    .out_ready (s_axi_bready)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (b_push),
+    .in_data  (b_entry),
+    .in_ready (b_fifo_ready),
+    .out_valid(s_axi_bvalid),
+    .out_data (b_head),
+    .out_ready(s_axi_bready)
   );
 
   assign s_axi_bid   = b_head.id;
@@ -510,15 +509,15 @@ module ils_axi_slave
   // Read return
   // ===========================================================================
 
-  read_flight_t               rd_flight_entry;
-  logic                       rd_flight_valid;
-  read_flight_t               rd_flight_head;
-  logic                       rd_flight_pop;
-  logic [AXI_DATA_W-1:0]      dmem_beat_data;
-  r_entry_t                   r_entry;
+  read_flight_t                  rd_flight_entry;
+  logic                          rd_flight_valid;
+  read_flight_t                  rd_flight_head;
+  logic                          rd_flight_pop;
+  logic         [AXI_DATA_W-1:0] dmem_beat_data;
+  r_entry_t                      r_entry;
   // The credit keeps room for every push, the bound checker samples the flag
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                       r_fifo_ready;
+  logic                          r_fifo_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -536,17 +535,17 @@ module ils_axi_slave
   end
 
   ils_fifo #(
-    .entry_t (read_flight_t),
-    .DEPTH   (FLIGHT_DEPTH)
+    .entry_t(read_flight_t),
+    .DEPTH  (FLIGHT_DEPTH)
   ) u_rd_flight (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (rd_take),
-    .in_data   (rd_flight_entry),
-    .in_ready  (rd_flight_ready),
-    .out_valid (rd_flight_valid),
-    .out_data  (rd_flight_head),
-    .out_ready (rd_flight_pop)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (rd_take),
+    .in_data  (rd_flight_entry),
+    .in_ready (rd_flight_ready),
+    .out_valid(rd_flight_valid),
+    .out_data (rd_flight_head),
+    .out_ready(rd_flight_pop)
   );
 
   always_comb begin
@@ -562,7 +561,7 @@ module ils_axi_slave
     dmem_beat_data = '0;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       if (rd_flight_head.lane_base == LANE_W'(lane - lane % BEAT_LANES)) begin
-        dmem_beat_data[(lane % BEAT_LANES)*VDATA_W +: VDATA_W] = arb_slave_rd_data[lane];
+        dmem_beat_data[(lane%BEAT_LANES)*VDATA_W+:VDATA_W] = arb_slave_rd_data[lane];
       end
     end
   end
@@ -574,11 +573,11 @@ module ils_axi_slave
     for (int unsigned chunk = 0; chunk < BEAT_LANES; chunk++) begin
       logic [VDATA_W-1:0] chunk_data;
       case (rd_flight_head.target)
-        TARGET_DMEM: chunk_data = dmem_beat_data[chunk*VDATA_W +: VDATA_W];
-        TARGET_PMEM: chunk_data = pmem_slave_rdata[chunk*VDATA_W +: VDATA_W];
+        TARGET_DMEM: chunk_data = dmem_beat_data[chunk*VDATA_W+:VDATA_W];
+        TARGET_PMEM: chunk_data = pmem_slave_rdata[chunk*VDATA_W+:VDATA_W];
         default:     chunk_data = '0;
       endcase
-      r_entry.data[chunk*VDATA_W +: VDATA_W] = rd_flight_head.chunks[chunk] ? chunk_data : '0;
+      r_entry.data[chunk*VDATA_W+:VDATA_W] = rd_flight_head.chunks[chunk] ? chunk_data : '0;
     end
   end
 
@@ -586,22 +585,22 @@ module ils_axi_slave
   // Read data
   // ===========================================================================
 
-  r_entry_t             r_head;
-  logic [R_COUNT_W-1:0] r_credit_q;
-  logic                 r_release;
+  r_entry_t                 r_head;
+  logic     [R_COUNT_W-1:0] r_credit_q;
+  logic                     r_release;
 
   ils_fifo #(
-    .entry_t (r_entry_t),
-    .DEPTH   (R_DEPTH)
+    .entry_t(r_entry_t),
+    .DEPTH  (R_DEPTH)
   ) u_r_fifo (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (rd_flight_pop),
-    .in_data   (r_entry),
-    .in_ready  (r_fifo_ready),
-    .out_valid (s_axi_rvalid),
-    .out_data  (r_head),
-    .out_ready (s_axi_rready)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (rd_flight_pop),
+    .in_data  (r_entry),
+    .in_ready (r_fifo_ready),
+    .out_valid(s_axi_rvalid),
+    .out_data (r_head),
+    .out_ready(s_axi_rready)
   );
 
   assign s_axi_rid   = r_head.id;

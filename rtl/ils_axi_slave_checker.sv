@@ -6,92 +6,98 @@ module ils_axi_slave_checker
   import ils_pkg::*;
   import ils_axi_pkg::*;
 #(
-  parameter int unsigned LANES        = 16,
-  parameter int unsigned DMEM_WORDS   = 1024,
-  parameter int unsigned AXI_DATA_W   = 512,
-  parameter int unsigned CMD_DEPTH    = 4,
-  parameter int unsigned W_DEPTH      = 2,
-  parameter int unsigned B_DEPTH      = 4,
-  parameter int unsigned R_DEPTH      = 5,
-  parameter int unsigned FLIGHT_DEPTH = 4,
-  localparam int unsigned ROW_W       = $clog2(DMEM_WORDS / SUB_BANKS),
-  localparam int unsigned FIFOS       = 7
+  parameter  int unsigned LANES        = 16,
+  parameter  int unsigned DMEM_WORDS   = 1024,
+  parameter  int unsigned AXI_DATA_W   = 512,
+  parameter  int unsigned CMD_DEPTH    = 4,
+  parameter  int unsigned W_DEPTH      = 2,
+  parameter  int unsigned B_DEPTH      = 4,
+  parameter  int unsigned R_DEPTH      = 5,
+  parameter  int unsigned FLIGHT_DEPTH = 4,
+  localparam int unsigned ROW_W        = $clog2(DMEM_WORDS / SUB_BANKS),
+  localparam int unsigned FIFOS        = 7
 ) (
-  input logic                          clk,
-  input logic                          rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // request channels, valid and ready come with the queues below
-  input logic [AXI_ID_W-1:0]           s_axi_awid,
-  input logic [AXI_ADDR_W-1:0]         s_axi_awaddr,
-  input logic [7:0]                    s_axi_awlen,
-  input logic [2:0]                    s_axi_awsize,
-  input logic [1:0]                    s_axi_awburst,
-  input logic [AXI_DATA_W-1:0]         s_axi_wdata,
-  input logic [AXI_DATA_W/8-1:0]       s_axi_wstrb,
-  input logic                          s_axi_wlast,
-  input logic [AXI_ID_W-1:0]           s_axi_arid,
-  input logic [AXI_ADDR_W-1:0]         s_axi_araddr,
-  input logic [7:0]                    s_axi_arlen,
-  input logic [2:0]                    s_axi_arsize,
-  input logic [1:0]                    s_axi_arburst,
+  input logic [    AXI_ID_W-1:0] s_axi_awid,
+  input logic [  AXI_ADDR_W-1:0] s_axi_awaddr,
+  input logic [             7:0] s_axi_awlen,
+  input logic [             2:0] s_axi_awsize,
+  input logic [             1:0] s_axi_awburst,
+  input logic [  AXI_DATA_W-1:0] s_axi_wdata,
+  input logic [AXI_DATA_W/8-1:0] s_axi_wstrb,
+  input logic                    s_axi_wlast,
+  input logic [    AXI_ID_W-1:0] s_axi_arid,
+  input logic [  AXI_ADDR_W-1:0] s_axi_araddr,
+  input logic [             7:0] s_axi_arlen,
+  input logic [             2:0] s_axi_arsize,
+  input logic [             1:0] s_axi_arburst,
 
   // response channels
-  input logic [AXI_ID_W-1:0]           s_axi_bid,
-  input logic [1:0]                    s_axi_bresp,
-  input logic                          s_axi_bvalid,
-  input logic                          s_axi_bready,
-  input logic [AXI_ID_W-1:0]           s_axi_rid,
-  input logic [AXI_DATA_W-1:0]         s_axi_rdata,
-  input logic [1:0]                    s_axi_rresp,
-  input logic                          s_axi_rlast,
-  input logic                          s_axi_rvalid,
-  input logic                          s_axi_rready,
+  input logic [  AXI_ID_W-1:0] s_axi_bid,
+  input logic [           1:0] s_axi_bresp,
+  input logic                  s_axi_bvalid,
+  input logic                  s_axi_bready,
+  input logic [  AXI_ID_W-1:0] s_axi_rid,
+  input logic [AXI_DATA_W-1:0] s_axi_rdata,
+  input logic [           1:0] s_axi_rresp,
+  input logic                  s_axi_rlast,
+  input logic                  s_axi_rvalid,
+  input logic                  s_axi_rready,
 
   // arbiter handshakes
-  input logic                          slave_arb_wr_valid,
-  input logic [ROW_W-1:0]              slave_arb_wr_row,
-  input logic [SUB_BANK_W-1:0]         slave_arb_wr_sub,
-  input logic [LANES-1:0][1:0]         slave_arb_wr_halves,
-  input logic [LANES-1:0][VDATA_W-1:0] slave_arb_wr_data,
-  input logic                          arb_slave_wr_ready,
-  input logic                          arb_slave_wr_done,
-  input logic                          slave_arb_rd_valid,
-  input logic [ROW_W-1:0]              slave_arb_rd_row,
-  input logic [SUB_BANK_W-1:0]         slave_arb_rd_sub,
-  input logic [LANES-1:0]              slave_arb_rd_lanes,
-  input logic                          arb_slave_rd_ready,
-  input logic                          arb_slave_rd_valid,
+  input logic                               slave_arb_wr_valid,
+  input logic [     ROW_W-1:0]              slave_arb_wr_row,
+  input logic [SUB_BANK_W-1:0]              slave_arb_wr_sub,
+  input logic [     LANES-1:0][        1:0] slave_arb_wr_halves,
+  input logic [     LANES-1:0][VDATA_W-1:0] slave_arb_wr_data,
+  input logic                               arb_slave_wr_ready,
+  input logic                               arb_slave_wr_done,
+  input logic                               slave_arb_rd_valid,
+  input logic [     ROW_W-1:0]              slave_arb_rd_row,
+  input logic [SUB_BANK_W-1:0]              slave_arb_rd_sub,
+  input logic [     LANES-1:0]              slave_arb_rd_lanes,
+  input logic                               arb_slave_rd_ready,
+  input logic                               arb_slave_rd_valid,
 
   // program memory
-  input logic                          debug_host_pmem_en,
-  input logic                          slave_pmem_req,
-  input logic                          pmem_read_d,
+  input logic debug_host_pmem_en,
+  input logic slave_pmem_req,
+  input logic pmem_read_d,
 
   // queues: write address, write data, read address, write response,
   // read data, writes in flight, reads in flight
-  input logic [FIFOS-1:0]              fifo_in_valid,
-  input logic [FIFOS-1:0]              fifo_in_ready,
-  input logic [FIFOS-1:0]              fifo_out_valid,
-  input logic [FIFOS-1:0]              fifo_out_ready,
+  input logic [FIFOS-1:0] fifo_in_valid,
+  input logic [FIFOS-1:0] fifo_in_ready,
+  input logic [FIFOS-1:0] fifo_out_valid,
+  input logic [FIFOS-1:0] fifo_out_ready,
 
   // completion order and credits
-  input logic                          wr_flight_head_dmem,
-  input axi_target_e                   rd_flight_head_target,
-  input logic                          rd_beat_valid,
-  input logic [$clog2(B_DEPTH+1)-1:0]  b_credit_q,
-  input logic [$clog2(R_DEPTH+1)-1:0]  r_credit_q
+  input logic                                wr_flight_head_dmem,
+  input axi_target_e                         rd_flight_head_target,
+  input logic                                rd_beat_valid,
+  input logic        [$clog2(B_DEPTH+1)-1:0] b_credit_q,
+  input logic        [$clog2(R_DEPTH+1)-1:0] r_credit_q
 );
 
-  localparam int unsigned FIFO_AW        = 0;
-  localparam int unsigned FIFO_W         = 1;
-  localparam int unsigned FIFO_AR        = 2;
-  localparam int unsigned FIFO_B         = 3;
-  localparam int unsigned FIFO_R         = 4;
+  localparam int unsigned FIFO_AW = 0;
+  localparam int unsigned FIFO_W = 1;
+  localparam int unsigned FIFO_AR = 2;
+  localparam int unsigned FIFO_B = 3;
+  localparam int unsigned FIFO_R = 4;
   localparam int unsigned FIFO_WR_FLIGHT = 5;
   localparam int unsigned FIFO_RD_FLIGHT = 6;
 
-  localparam int unsigned FIFO_DEPTH [FIFOS] = '{
-    CMD_DEPTH, W_DEPTH, CMD_DEPTH, B_DEPTH, R_DEPTH, FLIGHT_DEPTH, FLIGHT_DEPTH
+  localparam int unsigned FIFO_DEPTH[FIFOS] = '{
+    CMD_DEPTH,
+    W_DEPTH,
+    CMD_DEPTH,
+    B_DEPTH,
+    R_DEPTH,
+    FLIGHT_DEPTH,
+    FLIGHT_DEPTH
   };
 
   // queues whose producer holds a credit and must never find them full
@@ -107,16 +113,16 @@ module ils_axi_slave_checker
   int unsigned open_bursts_q;
   int unsigned dmem_writes_q;
   int unsigned dones_q;
-  int unsigned fifo_count_q [FIFOS];
+  int unsigned fifo_count_q      [FIFOS];
   logic        burst_start;
   logic        b_push;
   logic        dmem_write_take;
   logic        dmem_write_retire;
 
   always_comb begin
-    burst_start       = fifo_out_valid[FIFO_AW] && fifo_out_ready[FIFO_AW];
-    b_push            = fifo_in_valid[FIFO_B] && fifo_in_ready[FIFO_B];
-    dmem_write_take   = slave_arb_wr_valid && arb_slave_wr_ready;
+    burst_start = fifo_out_valid[FIFO_AW] && fifo_out_ready[FIFO_AW];
+    b_push = fifo_in_valid[FIFO_B] && fifo_in_ready[FIFO_B];
+    dmem_write_take = slave_arb_wr_valid && arb_slave_wr_ready;
     dmem_write_retire = fifo_out_valid[FIFO_WR_FLIGHT] && fifo_out_ready[FIFO_WR_FLIGHT]
                         && wr_flight_head_dmem;
   end
@@ -149,108 +155,168 @@ module ils_axi_slave_checker
   // Reset
   // ===========================================================================
 
-  a_reset_quiet: assert property (@(posedge clk)
+  a_reset_quiet :
+  assert property (@(posedge clk)
     !rst_n |-> !fifo_in_ready[FIFO_AW] && !fifo_in_ready[FIFO_W] && !fifo_in_ready[FIFO_AR]
                && !s_axi_bvalid && !s_axi_rvalid
                && !slave_arb_wr_valid && !slave_arb_rd_valid && !slave_pmem_req)
-    else $error("ready or valid high in reset");
+  else $error("ready or valid high in reset");
 
   // ===========================================================================
   // Request channels
   // ===========================================================================
 
-  a_aw_hold: assert property (@(posedge clk) disable iff (!rst_n)
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
     fifo_in_valid[FIFO_AW] && !fifo_in_ready[FIFO_AW] |=> fifo_in_valid[FIFO_AW]
-      && $stable(s_axi_awid) && $stable(s_axi_awaddr) && $stable(s_axi_awlen)
-      && $stable(s_axi_awsize) && $stable(s_axi_awburst))
-    else $error("write address changed before AWREADY");
+      && $stable(
+    s_axi_awid
+  ) && $stable(
+    s_axi_awaddr
+  ) && $stable(
+    s_axi_awlen
+  ) && $stable(
+    s_axi_awsize
+  ) && $stable(
+    s_axi_awburst
+  ))
+  else $error("write address changed before AWREADY");
 
-  a_w_hold: assert property (@(posedge clk) disable iff (!rst_n)
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
     fifo_in_valid[FIFO_W] && !fifo_in_ready[FIFO_W] |=> fifo_in_valid[FIFO_W]
-      && $stable(s_axi_wdata) && $stable(s_axi_wstrb) && $stable(s_axi_wlast))
-    else $error("write data changed before WREADY");
+      && $stable(
+    s_axi_wdata
+  ) && $stable(
+    s_axi_wstrb
+  ) && $stable(
+    s_axi_wlast
+  ))
+  else $error("write data changed before WREADY");
 
-  a_ar_hold: assert property (@(posedge clk) disable iff (!rst_n)
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
     fifo_in_valid[FIFO_AR] && !fifo_in_ready[FIFO_AR] |=> fifo_in_valid[FIFO_AR]
-      && $stable(s_axi_arid) && $stable(s_axi_araddr) && $stable(s_axi_arlen)
-      && $stable(s_axi_arsize) && $stable(s_axi_arburst))
-    else $error("read address changed before ARREADY");
+      && $stable(
+    s_axi_arid
+  ) && $stable(
+    s_axi_araddr
+  ) && $stable(
+    s_axi_arlen
+  ) && $stable(
+    s_axi_arsize
+  ) && $stable(
+    s_axi_arburst
+  ))
+  else $error("read address changed before ARREADY");
 
   // ===========================================================================
   // Response channels
   // ===========================================================================
 
-  a_b_hold: assert property (@(posedge clk) disable iff (!rst_n)
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
     s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid
-      && $stable(s_axi_bid) && $stable(s_axi_bresp))
-    else $error("write response changed before BREADY");
+      && $stable(
+    s_axi_bid
+  ) && $stable(
+    s_axi_bresp
+  ))
+  else $error("write response changed before BREADY");
 
-  a_r_hold: assert property (@(posedge clk) disable iff (!rst_n)
+  a_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
     s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid
-      && $stable(s_axi_rid) && $stable(s_axi_rresp)
-      && $stable(s_axi_rlast) && $stable(s_axi_rdata))
-    else $error("read data changed before RREADY");
+      && $stable(
+    s_axi_rid
+  ) && $stable(
+    s_axi_rresp
+  ) && $stable(
+    s_axi_rlast
+  ) && $stable(
+    s_axi_rdata
+  ))
+  else $error("read data changed before RREADY");
 
   // ===========================================================================
   // Arbiter handshakes
   // ===========================================================================
 
-  a_arb_write_hold: assert property (@(posedge clk) disable iff (!rst_n)
+  a_arb_write_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
     slave_arb_wr_valid && !arb_slave_wr_ready |=> slave_arb_wr_valid
-      && $stable(slave_arb_wr_row) && $stable(slave_arb_wr_sub)
-      && $stable(slave_arb_wr_halves) && $stable(slave_arb_wr_data))
-    else $error("offered write beat changed before it was taken");
+      && $stable(
+    slave_arb_wr_row
+  ) && $stable(
+    slave_arb_wr_sub
+  ) && $stable(
+    slave_arb_wr_halves
+  ) && $stable(
+    slave_arb_wr_data
+  ))
+  else $error("offered write beat changed before it was taken");
 
-  a_arb_read_hold: assert property (@(posedge clk) disable iff (!rst_n)
+  a_arb_read_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
     slave_arb_rd_valid && !arb_slave_rd_ready |=> slave_arb_rd_valid
-      && $stable(slave_arb_rd_row) && $stable(slave_arb_rd_sub)
-      && $stable(slave_arb_rd_lanes))
-    else $error("offered read beat changed before it was taken");
+      && $stable(
+    slave_arb_rd_row
+  ) && $stable(
+    slave_arb_rd_sub
+  ) && $stable(
+    slave_arb_rd_lanes
+  ))
+  else $error("offered read beat changed before it was taken");
 
-  a_write_done_owner: assert property (@(posedge clk) disable iff (!rst_n)
-    arb_slave_wr_done |-> dmem_writes_q != 0)
-    else $error("write done with no data memory write outstanding");
+  a_write_done_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_slave_wr_done |-> dmem_writes_q != 0)
+  else $error("write done with no data memory write outstanding");
 
-  a_read_data_owner: assert property (@(posedge clk) disable iff (!rst_n)
+  a_read_data_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
     arb_slave_rd_valid |-> fifo_out_valid[FIFO_RD_FLIGHT]
       && (rd_flight_head_target == TARGET_DMEM))
-    else $error("data memory read data arrived for another beat");
+  else $error("data memory read data arrived for another beat");
 
-  a_write_done_head: assert property (@(posedge clk) disable iff (!rst_n)
+  a_write_done_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
     arb_slave_wr_done |-> fifo_out_valid[FIFO_WR_FLIGHT])
-    else $error("write done with no write in flight");
+  else $error("write done with no write in flight");
 
   // ===========================================================================
   // Program memory
   // ===========================================================================
 
-  a_pmem_enabled: assert property (@(posedge clk) disable iff (!rst_n)
-    slave_pmem_req |-> pmem_en_q)
-    else $error("program memory request without host access");
+  a_pmem_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) slave_pmem_req |-> pmem_en_q)
+  else $error("program memory request without host access");
 
-  a_pmem_data_owner: assert property (@(posedge clk) disable iff (!rst_n)
+  a_pmem_data_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
     pmem_read_d |-> fifo_out_valid[FIFO_RD_FLIGHT]
       && (rd_flight_head_target == TARGET_PMEM))
-    else $error("program memory read data arrived for another beat");
+  else $error("program memory read data arrived for another beat");
 
   // ===========================================================================
   // Queues
   // ===========================================================================
 
   for (genvar fifo = 0; fifo < FIFOS; fifo++) begin : g_fifo
-    a_fifo_flags: assert property (@(posedge clk) disable iff (!rst_n)
+    a_fifo_flags :
+    assert property (@(posedge clk) disable iff (!rst_n)
       started_q |-> (fifo_in_ready[fifo] == (fifo_count_q[fifo] != FIFO_DEPTH[fifo]))
                     && (fifo_out_valid[fifo] == (fifo_count_q[fifo] != 0)))
-      else $error("queue %0d flags disagree with occupancy %0d", fifo, fifo_count_q[fifo]);
+    else $error("queue %0d flags disagree with occupancy %0d", fifo, fifo_count_q[fifo]);
 
-    a_fifo_bound: assert property (@(posedge clk) disable iff (!rst_n)
-      fifo_count_q[fifo] <= FIFO_DEPTH[fifo])
-      else $error("queue %0d over its depth", fifo);
+    a_fifo_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) fifo_count_q[fifo] <= FIFO_DEPTH[fifo])
+    else $error("queue %0d over its depth", fifo);
 
     if (FIFO_CREDITED[fifo]) begin : g_credited
-      a_fifo_room: assert property (@(posedge clk) disable iff (!rst_n)
+      a_fifo_room :
+      assert property (@(posedge clk) disable iff (!rst_n)
         fifo_in_valid[fifo] |-> fifo_in_ready[fifo])
-        else $error("queue %0d full when its producer holds a credit", fifo);
+      else $error("queue %0d full when its producer holds a credit", fifo);
     end
   end
 
@@ -258,17 +324,20 @@ module ils_axi_slave_checker
   // Credits
   // ===========================================================================
 
-  a_read_credit: assert property (@(posedge clk) disable iff (!rst_n)
+  a_read_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
     started_q |-> (int'(r_credit_q) + (rd_beat_valid ? 1 : 0) + fifo_count_q[FIFO_RD_FLIGHT]
                    + fifo_count_q[FIFO_R]) == R_DEPTH)
-    else $error("read buffer credit lost");
+  else $error("read buffer credit lost");
 
-  a_write_credit: assert property (@(posedge clk) disable iff (!rst_n)
+  a_write_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
     started_q |-> (int'(b_credit_q) + open_bursts_q + fifo_count_q[FIFO_B]) == B_DEPTH)
-    else $error("write response credit lost");
+  else $error("write response credit lost");
 
-  a_write_retire: assert property (@(posedge clk) disable iff (!rst_n)
+  a_write_retire :
+  assert property (@(posedge clk) disable iff (!rst_n)
     dmem_write_retire |-> (dones_q != 0) || arb_slave_wr_done)
-    else $error("data memory write retired before it was done");
+  else $error("data memory write retired before it was done");
 
 endmodule

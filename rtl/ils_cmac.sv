@@ -5,20 +5,20 @@
 module ils_cmac
   import ils_pkg::*;
 (
-  input  logic               clk,
-  input  logic               rst_n,
-  input  logic               lane_cmac_valid_r,
-  input  cmac_ctrl_t         lane_cmac_ctrl_r,
-  input  logic [VDATA_W-1:0] lane_cmac_a_r,
-  input  logic [VDATA_W-1:0] lane_cmac_c_r,
-  input  logic [VDATA_W-1:0] lane_cmac_acc_r,
-  output logic               cmac_lane_valid_w,
-  output logic [VDATA_W-1:0] cmac_lane_result_w,
-  output flags_t             cmac_lane_flags_w
+  input  logic                     clk,
+  input  logic                     rst_n,
+  input  logic                     lane_cmac_valid_r,
+  input  cmac_ctrl_t               lane_cmac_ctrl_r,
+  input  logic       [VDATA_W-1:0] lane_cmac_a_r,
+  input  logic       [VDATA_W-1:0] lane_cmac_c_r,
+  input  logic       [VDATA_W-1:0] lane_cmac_acc_r,
+  output logic                     cmac_lane_valid_w,
+  output logic       [VDATA_W-1:0] cmac_lane_result_w,
+  output flags_t                   cmac_lane_flags_w
 );
 
-  localparam int unsigned HALF_ELEMS  = VDATA_W / HALF_W;
-  localparam int unsigned LAST_STAGE  = 7;
+  localparam int unsigned HALF_ELEMS = VDATA_W / HALF_W;
+  localparam int unsigned LAST_STAGE = 7;
 
   typedef struct packed {
     logic valid;
@@ -30,11 +30,11 @@ module ils_cmac
   // Operand registers
   // ===========================================================================
 
-  logic               valid_e1;
-  cmac_ctrl_t         ctrl_e1;
-  logic [VDATA_W-1:0] a_e1;
-  logic [VDATA_W-1:0] c_e1;
-  logic [VDATA_W-1:0] acc_e1;
+  logic                     valid_e1;
+  cmac_ctrl_t               ctrl_e1;
+  logic       [VDATA_W-1:0] a_e1;
+  logic       [VDATA_W-1:0] c_e1;
+  logic       [VDATA_W-1:0] acc_e1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -60,10 +60,10 @@ module ils_cmac
   // Element datapaths
   // ===========================================================================
 
-  logic                   arith_e1;
-  logic                   single_valid_e1;
-  logic                   half_valid_e1;
-  stage_ctrl_t            stage_e1;
+  logic        arith_e1;
+  logic        single_valid_e1;
+  logic        half_valid_e1;
+  stage_ctrl_t stage_e1;
 
   always_comb begin
     arith_e1        = valid_e1 & (ctrl_e1.func != CMAC_MOV);
@@ -75,44 +75,44 @@ module ils_cmac
     stage_e1.move   = valid_e1 & (ctrl_e1.func == CMAC_MOV);
   end
 
-  logic [VDATA_W-1:0]                 single_result_e7;
-  flags_t                             single_flags_e7;
-  logic [HALF_ELEMS-1:0][HALF_W-1:0]  half_result_e7;
-  flags_t [HALF_ELEMS-1:0]            half_flags_e7;
+  logic   [   VDATA_W-1:0]             single_result_e7;
+  flags_t                              single_flags_e7;
+  logic   [HALF_ELEMS-1:0][HALF_W-1:0] half_result_e7;
+  flags_t [HALF_ELEMS-1:0]             half_flags_e7;
 
   ils_cmac_elem #(
-    .FMT (1'b0)
+    .FMT(1'b0)
   ) u_elem_single (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .cmac_elem_valid_e1  (single_valid_e1),
-    .cmac_elem_func_e1   (ctrl_e1.func),
-    .cmac_elem_conj_a_e1 (ctrl_e1.conj_a),
-    .cmac_elem_conj_c_e1 (ctrl_e1.conj_c),
-    .cmac_elem_neg_e1    (ctrl_e1.neg),
-    .cmac_elem_a_e1      (a_e1),
-    .cmac_elem_c_e1      (c_e1),
-    .cmac_elem_acc_e1    (acc_e1),
-    .elem_cmac_result_e7 (single_result_e7),
-    .elem_cmac_flags_e7  (single_flags_e7)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .cmac_elem_valid_e1 (single_valid_e1),
+    .cmac_elem_func_e1  (ctrl_e1.func),
+    .cmac_elem_conj_a_e1(ctrl_e1.conj_a),
+    .cmac_elem_conj_c_e1(ctrl_e1.conj_c),
+    .cmac_elem_neg_e1   (ctrl_e1.neg),
+    .cmac_elem_a_e1     (a_e1),
+    .cmac_elem_c_e1     (c_e1),
+    .cmac_elem_acc_e1   (acc_e1),
+    .elem_cmac_result_e7(single_result_e7),
+    .elem_cmac_flags_e7 (single_flags_e7)
   );
 
   for (genvar elem = 0; elem < HALF_ELEMS; elem++) begin : g_half
     ils_cmac_elem #(
-      .FMT (1'b1)
+      .FMT(1'b1)
     ) u_elem_half (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .cmac_elem_valid_e1  (half_valid_e1),
-      .cmac_elem_func_e1   (ctrl_e1.func),
-      .cmac_elem_conj_a_e1 (ctrl_e1.conj_a),
-      .cmac_elem_conj_c_e1 (ctrl_e1.conj_c),
-      .cmac_elem_neg_e1    (ctrl_e1.neg),
-      .cmac_elem_a_e1      (a_e1[elem*HALF_W +: HALF_W]),
-      .cmac_elem_c_e1      (c_e1[elem*HALF_W +: HALF_W]),
-      .cmac_elem_acc_e1    (acc_e1[elem*HALF_W +: HALF_W]),
-      .elem_cmac_result_e7 (half_result_e7[elem]),
-      .elem_cmac_flags_e7  (half_flags_e7[elem])
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cmac_elem_valid_e1 (half_valid_e1),
+      .cmac_elem_func_e1  (ctrl_e1.func),
+      .cmac_elem_conj_a_e1(ctrl_e1.conj_a),
+      .cmac_elem_conj_c_e1(ctrl_e1.conj_c),
+      .cmac_elem_neg_e1   (ctrl_e1.neg),
+      .cmac_elem_a_e1     (a_e1[elem*HALF_W+:HALF_W]),
+      .cmac_elem_c_e1     (c_e1[elem*HALF_W+:HALF_W]),
+      .cmac_elem_acc_e1   (acc_e1[elem*HALF_W+:HALF_W]),
+      .elem_cmac_result_e7(half_result_e7[elem]),
+      .elem_cmac_flags_e7 (half_flags_e7[elem])
     );
   end
 
@@ -121,8 +121,8 @@ module ils_cmac
   // ===========================================================================
 
   // Moves skip the FMAs and carry the raw operand to the result stage
-  stage_ctrl_t        stage_q     [2:LAST_STAGE];
-  logic [VDATA_W-1:0] move_data_q [2:LAST_STAGE];
+  stage_ctrl_t               stage_q    [2:LAST_STAGE];
+  logic        [VDATA_W-1:0] move_data_q[2:LAST_STAGE];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -152,9 +152,9 @@ module ils_cmac
   // Result register
   // ===========================================================================
 
-  stage_ctrl_t        stage_e7;
-  logic [VDATA_W-1:0] result_e7;
-  flags_t             flags_e7;
+  stage_ctrl_t               stage_e7;
+  logic        [VDATA_W-1:0] result_e7;
+  flags_t                    flags_e7;
 
   always_comb begin
     stage_e7 = stage_q[LAST_STAGE];

@@ -8,26 +8,26 @@ module ils_cmac_elem
   parameter  logic        FMT   = 1'b0,
   localparam int unsigned WIDTH = FMT ? 16 : 32
 ) (
-  input  logic               clk,
-  input  logic               rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // operands, first execute stage
-  input  logic               cmac_elem_valid_e1,
-  input  cmac_func_e         cmac_elem_func_e1,
-  input  logic               cmac_elem_conj_a_e1,
-  input  logic               cmac_elem_conj_c_e1,
-  input  logic               cmac_elem_neg_e1,
-  input  logic [2*WIDTH-1:0] cmac_elem_a_e1,
-  input  logic [2*WIDTH-1:0] cmac_elem_c_e1,
-  input  logic [2*WIDTH-1:0] cmac_elem_acc_e1,
+  input logic                     cmac_elem_valid_e1,
+  input cmac_func_e               cmac_elem_func_e1,
+  input logic                     cmac_elem_conj_a_e1,
+  input logic                     cmac_elem_conj_c_e1,
+  input logic                     cmac_elem_neg_e1,
+  input logic       [2*WIDTH-1:0] cmac_elem_a_e1,
+  input logic       [2*WIDTH-1:0] cmac_elem_c_e1,
+  input logic       [2*WIDTH-1:0] cmac_elem_acc_e1,
 
   // result, seventh execute stage
-  output logic [2*WIDTH-1:0] elem_cmac_result_e7,
-  output flags_t             elem_cmac_flags_e7
+  output logic   [2*WIDTH-1:0] elem_cmac_result_e7,
+  output flags_t               elem_cmac_flags_e7
 );
 
-  localparam logic [WIDTH-1:0] SIGN = {1'b1, (WIDTH-1)'(0)};
-  localparam logic [WIDTH-1:0] ONE  = FMT ? WIDTH'(16'h3C00) : WIDTH'(32'h3F80_0000);
+  localparam logic [WIDTH-1:0] SIGN = {1'b1, (WIDTH - 1)'(0)};
+  localparam logic [WIDTH-1:0] ONE = FMT ? WIDTH'(16'h3C00) : WIDTH'(32'h3F80_0000);
 
   // ===========================================================================
   // Operand modifiers
@@ -40,13 +40,11 @@ module ils_cmac_elem
   logic             products_e1;
 
   always_comb begin
-    a_re_e1     = cmac_elem_a_e1[WIDTH-1:0]
-                ^ (cmac_elem_neg_e1 ? SIGN : '0);
+    a_re_e1 = cmac_elem_a_e1[WIDTH-1:0] ^ (cmac_elem_neg_e1 ? SIGN : '0);
     a_im_e1     = cmac_elem_a_e1[2*WIDTH-1:WIDTH]
                 ^ ((cmac_elem_neg_e1 ^ cmac_elem_conj_a_e1) ? SIGN : '0);
-    c_re_e1     = cmac_elem_c_e1[WIDTH-1:0];
-    c_im_e1     = cmac_elem_c_e1[2*WIDTH-1:WIDTH]
-                ^ (cmac_elem_conj_c_e1 ? SIGN : '0);
+    c_re_e1 = cmac_elem_c_e1[WIDTH-1:0];
+    c_im_e1 = cmac_elem_c_e1[2*WIDTH-1:WIDTH] ^ (cmac_elem_conj_c_e1 ? SIGN : '0);
     products_e1 = (cmac_elem_func_e1 == CMAC_MUL) || (cmac_elem_func_e1 == CMAC_MAC);
   end
 
@@ -57,14 +55,14 @@ module ils_cmac_elem
   // Add and subtract run x * 1.0 + y through the inner FMA, and the outer FMA
   // adds the product -0 * 1.0, which returns the inner result unchanged
   // (including a zero's sign) with no flags.
-  logic [WIDTH-1:0]   inner_re_a_e1;
-  logic [WIDTH-1:0]   inner_re_b_e1;
-  logic [WIDTH-1:0]   inner_im_a_e1;
-  logic [WIDTH-1:0]   inner_im_b_e1;
-  logic [WIDTH-1:0]   outer_re_a_e1;
-  logic [WIDTH-1:0]   outer_re_b_e1;
-  logic [WIDTH-1:0]   outer_im_a_e1;
-  logic [WIDTH-1:0]   outer_im_b_e1;
+  logic [  WIDTH-1:0] inner_re_a_e1;
+  logic [  WIDTH-1:0] inner_re_b_e1;
+  logic [  WIDTH-1:0] inner_im_a_e1;
+  logic [  WIDTH-1:0] inner_im_b_e1;
+  logic [  WIDTH-1:0] outer_re_a_e1;
+  logic [  WIDTH-1:0] outer_re_b_e1;
+  logic [  WIDTH-1:0] outer_im_a_e1;
+  logic [  WIDTH-1:0] outer_im_b_e1;
   logic [2*WIDTH-1:0] addend_e1;
 
   always_comb begin
@@ -132,74 +130,74 @@ module ils_cmac_elem
   // Inner FMAs
   // ===========================================================================
 
-  logic [WIDTH-1:0] inner_re_e5;
-  logic [WIDTH-1:0] inner_im_e5;
-  flags_t           inner_re_flags_e5;
-  flags_t           inner_im_flags_e5;
+  logic   [WIDTH-1:0] inner_re_e5;
+  logic   [WIDTH-1:0] inner_im_e5;
+  flags_t             inner_re_flags_e5;
+  flags_t             inner_im_flags_e5;
 
   ils_fma #(
-    .FMT        (FMT),
-    .PROD_DELAY (0)
+    .FMT       (FMT),
+    .PROD_DELAY(0)
   ) u_fma_inner_re (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .cmac_fma_valid_mul1 (cmac_elem_valid_e1),
-    .cmac_fma_a_mul1     (inner_re_a_e1),
-    .cmac_fma_b_mul1     (inner_re_b_e1),
-    .cmac_fma_c_add      (addend_e3[WIDTH-1:0]),
-    .fma_cmac_result_out (inner_re_e5),
-    .fma_cmac_flags_out  (inner_re_flags_e5)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .cmac_fma_valid_mul1(cmac_elem_valid_e1),
+    .cmac_fma_a_mul1    (inner_re_a_e1),
+    .cmac_fma_b_mul1    (inner_re_b_e1),
+    .cmac_fma_c_add     (addend_e3[WIDTH-1:0]),
+    .fma_cmac_result_out(inner_re_e5),
+    .fma_cmac_flags_out (inner_re_flags_e5)
   );
 
   ils_fma #(
-    .FMT        (FMT),
-    .PROD_DELAY (0)
+    .FMT       (FMT),
+    .PROD_DELAY(0)
   ) u_fma_inner_im (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .cmac_fma_valid_mul1 (cmac_elem_valid_e1),
-    .cmac_fma_a_mul1     (inner_im_a_e1),
-    .cmac_fma_b_mul1     (inner_im_b_e1),
-    .cmac_fma_c_add      (addend_e3[2*WIDTH-1:WIDTH]),
-    .fma_cmac_result_out (inner_im_e5),
-    .fma_cmac_flags_out  (inner_im_flags_e5)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .cmac_fma_valid_mul1(cmac_elem_valid_e1),
+    .cmac_fma_a_mul1    (inner_im_a_e1),
+    .cmac_fma_b_mul1    (inner_im_b_e1),
+    .cmac_fma_c_add     (addend_e3[2*WIDTH-1:WIDTH]),
+    .fma_cmac_result_out(inner_im_e5),
+    .fma_cmac_flags_out (inner_im_flags_e5)
   );
 
   // ===========================================================================
   // Outer FMAs, products formed beside the inner ones
   // ===========================================================================
 
-  logic [WIDTH-1:0] outer_re_e7;
-  logic [WIDTH-1:0] outer_im_e7;
-  flags_t           outer_re_flags_e7;
-  flags_t           outer_im_flags_e7;
+  logic   [WIDTH-1:0] outer_re_e7;
+  logic   [WIDTH-1:0] outer_im_e7;
+  flags_t             outer_re_flags_e7;
+  flags_t             outer_im_flags_e7;
 
   ils_fma #(
-    .FMT        (FMT),
-    .PROD_DELAY (2)
+    .FMT       (FMT),
+    .PROD_DELAY(2)
   ) u_fma_outer_re (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .cmac_fma_valid_mul1 (cmac_elem_valid_e1),
-    .cmac_fma_a_mul1     (outer_re_a_e1),
-    .cmac_fma_b_mul1     (outer_re_b_e1),
-    .cmac_fma_c_add      (inner_re_e5),
-    .fma_cmac_result_out (outer_re_e7),
-    .fma_cmac_flags_out  (outer_re_flags_e7)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .cmac_fma_valid_mul1(cmac_elem_valid_e1),
+    .cmac_fma_a_mul1    (outer_re_a_e1),
+    .cmac_fma_b_mul1    (outer_re_b_e1),
+    .cmac_fma_c_add     (inner_re_e5),
+    .fma_cmac_result_out(outer_re_e7),
+    .fma_cmac_flags_out (outer_re_flags_e7)
   );
 
   ils_fma #(
-    .FMT        (FMT),
-    .PROD_DELAY (2)
+    .FMT       (FMT),
+    .PROD_DELAY(2)
   ) u_fma_outer_im (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .cmac_fma_valid_mul1 (cmac_elem_valid_e1),
-    .cmac_fma_a_mul1     (outer_im_a_e1),
-    .cmac_fma_b_mul1     (outer_im_b_e1),
-    .cmac_fma_c_add      (inner_im_e5),
-    .fma_cmac_result_out (outer_im_e7),
-    .fma_cmac_flags_out  (outer_im_flags_e7)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .cmac_fma_valid_mul1(cmac_elem_valid_e1),
+    .cmac_fma_a_mul1    (outer_im_a_e1),
+    .cmac_fma_b_mul1    (outer_im_b_e1),
+    .cmac_fma_c_add     (inner_im_e5),
+    .fma_cmac_result_out(outer_im_e7),
+    .fma_cmac_flags_out (outer_im_flags_e7)
   );
 
   // ===========================================================================

@@ -5,68 +5,68 @@
 module ils_csr
   import ils_pkg::*;
 #(
-    parameter int unsigned LANES      = 16,
-    parameter int unsigned DMEM_WORDS = 1024,
-    parameter int unsigned AXI_DATA_W = 512
+  parameter int unsigned LANES      = 16,
+  parameter int unsigned DMEM_WORDS = 1024,
+  parameter int unsigned AXI_DATA_W = 512
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // AXI4-Lite slave
-    // Address bits [1:0] are ignored.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [  AXIL_ADDR_W-1:0] s_axil_awaddr,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                     s_axil_awvalid,
-    output logic                     s_axil_awready,
-    input  logic [  AXIL_DATA_W-1:0] s_axil_wdata,
-    // Registers are written whole, so the strobes are ignored.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [AXIL_DATA_W/8-1:0] s_axil_wstrb,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                     s_axil_wvalid,
-    output logic                     s_axil_wready,
-    output logic [              1:0] s_axil_bresp,
-    output logic                     s_axil_bvalid,
-    input  logic                     s_axil_bready,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [  AXIL_ADDR_W-1:0] s_axil_araddr,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                     s_axil_arvalid,
-    output logic                     s_axil_arready,
-    output logic [  AXIL_DATA_W-1:0] s_axil_rdata,
-    output logic [              1:0] s_axil_rresp,
-    output logic                     s_axil_rvalid,
-    input  logic                     s_axil_rready,
-    output logic                     irq,
+  // AXI4-Lite slave
+  // Address bits [1:0] are ignored.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic [  AXIL_ADDR_W-1:0] s_axil_awaddr,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                     s_axil_awvalid,
+  output logic                     s_axil_awready,
+  input  logic [  AXIL_DATA_W-1:0] s_axil_wdata,
+  // Registers are written whole, so the strobes are ignored.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic [AXIL_DATA_W/8-1:0] s_axil_wstrb,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                     s_axil_wvalid,
+  output logic                     s_axil_wready,
+  output logic [              1:0] s_axil_bresp,
+  output logic                     s_axil_bvalid,
+  input  logic                     s_axil_bready,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic [  AXIL_ADDR_W-1:0] s_axil_araddr,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                     s_axil_arvalid,
+  output logic                     s_axil_arready,
+  output logic [  AXIL_DATA_W-1:0] s_axil_rdata,
+  output logic [              1:0] s_axil_rresp,
+  output logic                     s_axil_rvalid,
+  input  logic                     s_axil_rready,
+  output logic                     irq,
 
-    // run control
-    output logic                  csr_debug_start,
-    output logic                  csr_debug_halt,
-    output logic                  csr_debug_resume,
-    output logic                  csr_debug_step,
-    output logic                  csr_debug_abort,
-    output logic       [PC_W-1:0] csr_debug_start_pc,
-    output logic                  csr_debug_break_en,
-    output logic       [PC_W-1:0] csr_debug_break_pc,
-    input  run_state_e            debug_csr_state,
-    input  logic                  debug_csr_done,
-    input  logic                  debug_csr_fault,
-    input  fault_e                debug_csr_fault_cause,
-    input  logic       [  PC_W:0] debug_csr_fault_pc,
-    input  logic                  debug_csr_clear,
+  // run control
+  output logic                  csr_debug_start,
+  output logic                  csr_debug_halt,
+  output logic                  csr_debug_resume,
+  output logic                  csr_debug_step,
+  output logic                  csr_debug_abort,
+  output logic       [PC_W-1:0] csr_debug_start_pc,
+  output logic                  csr_debug_break_en,
+  output logic       [PC_W-1:0] csr_debug_break_pc,
+  input  run_state_e            debug_csr_state,
+  input  logic                  debug_csr_done,
+  input  logic                  debug_csr_fault,
+  input  fault_e                debug_csr_fault_cause,
+  input  logic       [  PC_W:0] debug_csr_fault_pc,
+  input  logic                  debug_csr_clear,
 
-    // issue
-    input  logic        [ PC_W-1:0]                  issue_csr_pc,
-    input  sem_update_t                              issue_csr_sem_take,
-    input  sem_update_t                              issue_csr_sem_post,
-    output logic        [SEM_N-1:0][SEM_COUNT_W-1:0] csr_issue_sem_count,
-    input  logic                                     issue_csr_issued,
-    input  stall_e                                   issue_csr_stall,
-    input  logic        [      1:0]                  issue_csr_cops,
+  // issue
+  input  logic        [ PC_W-1:0]                  issue_csr_pc,
+  input  sem_update_t                              issue_csr_sem_take,
+  input  sem_update_t                              issue_csr_sem_post,
+  output logic        [SEM_N-1:0][SEM_COUNT_W-1:0] csr_issue_sem_count,
+  input  logic                                     issue_csr_issued,
+  input  stall_e                                   issue_csr_stall,
+  input  logic        [      1:0]                  issue_csr_cops,
 
-    // lanes
-    input flags_t [LANES-1:0] lane_csr_flags_w
+  // lanes
+  input flags_t [LANES-1:0] lane_csr_flags_w
 );
 
   // ===========================================================================
@@ -462,10 +462,10 @@ module ils_csr
 
   // Events are registered once on their way in, so the counters sit apart
   // from the issue logic. The run state travels with them.
-  logic count_running_q;
-  logic count_issued_q;
-  stall_e count_stall_q;
-  logic [1:0] count_cops_q;
+  logic         count_running_q;
+  logic         count_issued_q;
+  stall_e       count_stall_q;
+  logic   [1:0] count_cops_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -497,26 +497,26 @@ module ils_csr
 
   for (genvar counter = 0; counter < CNT_COMPUTE_OPS; counter++) begin : g_counter
     ils_csr_counter #(
-        .INCREMENT_W(1)
+      .INCREMENT_W(1)
     ) u_counter (
-        .clk                  (clk),
-        .rst_n                (rst_n),
-        .csr_counter_clear    (debug_csr_clear),
-        .csr_counter_increment(counter_event[counter]),
-        .csr_counter_snapshot (host_write_snapshot),
-        .counter_csr_value    (counter_value[counter])
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .csr_counter_clear    (debug_csr_clear),
+      .csr_counter_increment(counter_event[counter]),
+      .csr_counter_snapshot (host_write_snapshot),
+      .counter_csr_value    (counter_value[counter])
     );
   end
 
   ils_csr_counter #(
-      .INCREMENT_W(2)
+    .INCREMENT_W(2)
   ) u_compute_ops (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .csr_counter_clear    (debug_csr_clear),
-      .csr_counter_increment(count_running_q ? count_cops_q : 2'd0),
-      .csr_counter_snapshot (host_write_snapshot),
-      .counter_csr_value    (counter_value[CNT_COMPUTE_OPS])
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .csr_counter_clear    (debug_csr_clear),
+    .csr_counter_increment(count_running_q ? count_cops_q : 2'd0),
+    .csr_counter_snapshot (host_write_snapshot),
+    .counter_csr_value    (counter_value[CNT_COMPUTE_OPS])
   );
 
   // ===========================================================================

@@ -5,38 +5,38 @@
 module ils_csr_checker
   import ils_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic       [AXIL_ADDR_W-1:0] s_axil_awaddr,
-    input logic                         s_axil_awvalid,
-    input logic                         s_axil_awready,
-    input logic       [AXIL_DATA_W-1:0] s_axil_wdata,
-    input logic                         s_axil_wvalid,
-    input logic                         s_axil_wready,
-    input logic       [            1:0] s_axil_bresp,
-    input logic                         s_axil_bvalid,
-    input logic                         s_axil_bready,
-    input logic       [AXIL_ADDR_W-1:0] s_axil_araddr,
-    input logic                         s_axil_arvalid,
-    input logic                         s_axil_arready,
-    input logic       [AXIL_DATA_W-1:0] s_axil_rdata,
-    input logic       [            1:0] s_axil_rresp,
-    input logic                         s_axil_rvalid,
-    input logic                         s_axil_rready,
-    input logic                         irq,
-    input logic       [            1:0] irq_status,
-    input logic       [            1:0] irq_enable,
-    input logic       [            4:0] command,
-    input logic                         csr_debug_start,
-    input logic                         csr_debug_resume,
-    input logic                         csr_debug_step,
-    input logic                         csr_debug_abort,
-    input run_state_e                   debug_csr_state,
-    input logic                         debug_csr_done,
-    input logic                         debug_csr_fault,
-    input logic                         write_fire,
-    input logic                         sem_saturate,
-    input logic                         sem_error
+  input logic                         clk,
+  input logic                         rst_n,
+  input logic       [AXIL_ADDR_W-1:0] s_axil_awaddr,
+  input logic                         s_axil_awvalid,
+  input logic                         s_axil_awready,
+  input logic       [AXIL_DATA_W-1:0] s_axil_wdata,
+  input logic                         s_axil_wvalid,
+  input logic                         s_axil_wready,
+  input logic       [            1:0] s_axil_bresp,
+  input logic                         s_axil_bvalid,
+  input logic                         s_axil_bready,
+  input logic       [AXIL_ADDR_W-1:0] s_axil_araddr,
+  input logic                         s_axil_arvalid,
+  input logic                         s_axil_arready,
+  input logic       [AXIL_DATA_W-1:0] s_axil_rdata,
+  input logic       [            1:0] s_axil_rresp,
+  input logic                         s_axil_rvalid,
+  input logic                         s_axil_rready,
+  input logic                         irq,
+  input logic       [            1:0] irq_status,
+  input logic       [            1:0] irq_enable,
+  input logic       [            4:0] command,
+  input logic                         csr_debug_start,
+  input logic                         csr_debug_resume,
+  input logic                         csr_debug_step,
+  input logic                         csr_debug_abort,
+  input run_state_e                   debug_csr_state,
+  input logic                         debug_csr_done,
+  input logic                         debug_csr_fault,
+  input logic                         write_fire,
+  input logic                         sem_saturate,
+  input logic                         sem_error
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -59,21 +59,21 @@ module ils_csr_checker
   a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
-      s_axil_awaddr
+    s_axil_awaddr
   ))
   else $error("ils_csr: host dropped or changed AW before it was accepted");
 
   a_w_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
-      s_axil_wdata
+    s_axil_wdata
   ))
   else $error("ils_csr: host dropped or changed W before it was accepted");
 
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
-      s_axil_araddr
+    s_axil_araddr
   ))
   else $error("ils_csr: host dropped or changed AR before it was accepted");
 
@@ -84,7 +84,7 @@ module ils_csr_checker
   a_b_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
-      s_axil_bresp
+    s_axil_bresp
   ))
   else $error("ils_csr: write response dropped or changed before it was taken");
 
@@ -92,9 +92,9 @@ module ils_csr_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     s_axil_rvalid && !s_axil_rready
     |=> s_axil_rvalid && $stable(
-      s_axil_rdata
+    s_axil_rdata
   ) && $stable(
-      s_axil_rresp
+    s_axil_rresp
   ))
   else $error("ils_csr: read response dropped or changed before it was taken");
 
@@ -152,84 +152,84 @@ module ils_csr_checker
 
   a_enter_running :
   assert property (@(posedge clk) disable iff (!rst_n) debug_csr_state == RUN_RUNNING && $past(
-      debug_csr_state
+    debug_csr_state
   ) != RUN_RUNNING |-> $past(
-      csr_debug_start || csr_debug_resume || csr_debug_step
+    csr_debug_start || csr_debug_resume || csr_debug_step
   ))
   else $error("ils_csr: RUNNING entered without a command");
 
   a_leave_halted :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
-      debug_csr_state
+    debug_csr_state
   ) == RUN_HALTED && debug_csr_state == RUN_IDLE |-> $past(
-      csr_debug_abort
+    csr_debug_abort
   ))
   else $error("ils_csr: HALTED left for IDLE without ABORT");
 
   a_idle_entry :
   assert property (@(posedge clk) disable iff (!rst_n) debug_csr_state == RUN_IDLE && $past(
-      debug_csr_state
+    debug_csr_state
   ) != RUN_IDLE |-> $past(
-      debug_csr_state
+    debug_csr_state
   ) == RUN_HALTED)
   else $error("ils_csr: IDLE entered from a state other than HALTED");
 
   a_stop_from_running :
   assert property (@(posedge clk) disable iff (!rst_n)
     debug_csr_state inside {RUN_HALTED, RUN_DONE, RUN_FAULTED} && $changed(
-      debug_csr_state
+    debug_csr_state
   ) |-> $past(
-      debug_csr_state
+    debug_csr_state
   ) == RUN_RUNNING)
   else $error("ils_csr: stop state entered from a state other than RUNNING");
 
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
     debug_csr_done == (debug_csr_state == RUN_DONE && $past(
-      debug_csr_state
+    debug_csr_state
   ) != RUN_DONE))
   else $error("ils_csr: done event does not match entry to DONE");
 
   a_fault_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
     debug_csr_fault == (debug_csr_state == RUN_FAULTED && $past(
-      debug_csr_state
+    debug_csr_state
   ) != RUN_FAULTED))
   else $error("ils_csr: fault event does not match entry to FAULTED");
 
 endmodule
 
 bind ils_csr ils_csr_checker u_csr_checker (
-    .clk(clk),
-    .rst_n(rst_n),
-    .s_axil_awaddr(s_axil_awaddr),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_wdata(s_axil_wdata),
-    .s_axil_wvalid(s_axil_wvalid),
-    .s_axil_wready(s_axil_wready),
-    .s_axil_bresp(s_axil_bresp),
-    .s_axil_bvalid(s_axil_bvalid),
-    .s_axil_bready(s_axil_bready),
-    .s_axil_araddr(s_axil_araddr),
-    .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_rdata(s_axil_rdata),
-    .s_axil_rresp(s_axil_rresp),
-    .s_axil_rvalid(s_axil_rvalid),
-    .s_axil_rready(s_axil_rready),
-    .irq(irq),
-    .irq_status(irq_status_q),
-    .irq_enable(irq_enable_q),
-    .command({csr_debug_abort, csr_debug_step, csr_debug_resume, csr_debug_halt, csr_debug_start}),
-    .csr_debug_start(csr_debug_start),
-    .csr_debug_resume(csr_debug_resume),
-    .csr_debug_step(csr_debug_step),
-    .csr_debug_abort(csr_debug_abort),
-    .debug_csr_state(debug_csr_state),
-    .debug_csr_done(debug_csr_done),
-    .debug_csr_fault(debug_csr_fault),
-    .write_fire(write_fire),
-    .sem_saturate(|sem_saturate),
-    .sem_error(sem_error_q)
+  .clk(clk),
+  .rst_n(rst_n),
+  .s_axil_awaddr(s_axil_awaddr),
+  .s_axil_awvalid(s_axil_awvalid),
+  .s_axil_awready(s_axil_awready),
+  .s_axil_wdata(s_axil_wdata),
+  .s_axil_wvalid(s_axil_wvalid),
+  .s_axil_wready(s_axil_wready),
+  .s_axil_bresp(s_axil_bresp),
+  .s_axil_bvalid(s_axil_bvalid),
+  .s_axil_bready(s_axil_bready),
+  .s_axil_araddr(s_axil_araddr),
+  .s_axil_arvalid(s_axil_arvalid),
+  .s_axil_arready(s_axil_arready),
+  .s_axil_rdata(s_axil_rdata),
+  .s_axil_rresp(s_axil_rresp),
+  .s_axil_rvalid(s_axil_rvalid),
+  .s_axil_rready(s_axil_rready),
+  .irq(irq),
+  .irq_status(irq_status_q),
+  .irq_enable(irq_enable_q),
+  .command({csr_debug_abort, csr_debug_step, csr_debug_resume, csr_debug_halt, csr_debug_start}),
+  .csr_debug_start(csr_debug_start),
+  .csr_debug_resume(csr_debug_resume),
+  .csr_debug_step(csr_debug_step),
+  .csr_debug_abort(csr_debug_abort),
+  .debug_csr_state(debug_csr_state),
+  .debug_csr_done(debug_csr_done),
+  .debug_csr_fault(debug_csr_fault),
+  .write_fire(write_fire),
+  .sem_saturate(|sem_saturate),
+  .sem_error(sem_error_q)
 );

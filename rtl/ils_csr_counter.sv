@@ -5,15 +5,15 @@
 module ils_csr_counter
   import ils_pkg::*;
 #(
-    parameter int unsigned WIDTH       = COUNTER_W,
-    parameter int unsigned INCREMENT_W = 1
+  parameter int unsigned WIDTH       = COUNTER_W,
+  parameter int unsigned INCREMENT_W = 1
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   csr_counter_clear,
-    input  logic [INCREMENT_W-1:0] csr_counter_increment,
-    input  logic                   csr_counter_snapshot,
-    output logic [      WIDTH-1:0] counter_csr_value
+  input  logic                   clk,
+  input  logic                   rst_n,
+  input  logic                   csr_counter_clear,
+  input  logic [INCREMENT_W-1:0] csr_counter_increment,
+  input  logic                   csr_counter_snapshot,
+  output logic [      WIDTH-1:0] counter_csr_value
 );
 
   localparam int unsigned PART_W = WIDTH / 2;

@@ -5,43 +5,43 @@
 module ils_debug
   import ils_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // commands
-    input logic            csr_debug_start,
-    input logic            csr_debug_halt,
-    input logic            csr_debug_resume,
-    input logic            csr_debug_step,
-    input logic            csr_debug_abort,
-    input logic [PC_W-1:0] csr_debug_start_pc,
-    input logic            csr_debug_break_en,
-    input logic [PC_W-1:0] csr_debug_break_pc,
+  // commands
+  input logic            csr_debug_start,
+  input logic            csr_debug_halt,
+  input logic            csr_debug_resume,
+  input logic            csr_debug_step,
+  input logic            csr_debug_abort,
+  input logic [PC_W-1:0] csr_debug_start_pc,
+  input logic            csr_debug_break_en,
+  input logic [PC_W-1:0] csr_debug_break_pc,
 
-    // status
-    output run_state_e          debug_csr_state,
-    output logic                debug_csr_done,
-    output logic                debug_csr_fault,
-    output fault_e              debug_csr_fault_cause,
-    output logic       [PC_W:0] debug_csr_fault_pc,
-    output logic                debug_csr_clear,
-    output logic                debug_host_pmem_en,
+  // status
+  output run_state_e          debug_csr_state,
+  output logic                debug_csr_done,
+  output logic                debug_csr_fault,
+  output fault_e              debug_csr_fault_cause,
+  output logic       [PC_W:0] debug_csr_fault_pc,
+  output logic                debug_csr_clear,
+  output logic                debug_host_pmem_en,
 
-    // fetch and issue
-    output logic              debug_fetch_start,
-    output logic   [PC_W-1:0] debug_fetch_start_pc,
-    output logic              debug_fetch_flush,
-    output logic              debug_issue_enable,
-    output logic              debug_issue_flush,
-    output logic              debug_issue_start,
-    input  logic              issue_debug_head_valid,
-    input  logic   [PC_W-1:0] issue_debug_head_pc,
-    input  logic              issue_debug_issued,
-    input  logic              issue_debug_end,
-    input  logic              issue_debug_fault,
-    input  fault_e            issue_debug_fault_cause,
-    input  logic   [PC_W-1:0] issue_debug_fault_pc,
-    input  logic              issue_debug_busy
+  // fetch and issue
+  output logic              debug_fetch_start,
+  output logic   [PC_W-1:0] debug_fetch_start_pc,
+  output logic              debug_fetch_flush,
+  output logic              debug_issue_enable,
+  output logic              debug_issue_flush,
+  output logic              debug_issue_start,
+  input  logic              issue_debug_head_valid,
+  input  logic   [PC_W-1:0] issue_debug_head_pc,
+  input  logic              issue_debug_issued,
+  input  logic              issue_debug_end,
+  input  logic              issue_debug_fault,
+  input  fault_e            issue_debug_fault_cause,
+  input  logic   [PC_W-1:0] issue_debug_fault_pc,
+  input  logic              issue_debug_busy
 );
 
   // RUNNING is split into issuing and the two drains.

@@ -6,10 +6,10 @@ module ils_decode
   import ils_pkg::*;
   import ils_issue_pkg::*;
 #(
-    parameter int unsigned LANES = 16
+  parameter int unsigned LANES = 16
 ) (
-    input  fetch_entry_t  issue_decode_entry_d,
-    output issue_bundle_t decode_issue_bundle_d
+  input  fetch_entry_t  issue_decode_entry_d,
+  output issue_bundle_t decode_issue_bundle_d
 );
 
   localparam int unsigned LANE_LOG2 = $clog2(LANES);
@@ -466,17 +466,17 @@ module ils_decode
       end
     end
 
-    ring_dec[0].ar      = ls_dec.ar;
-    ring_dec[0].steps   = ls_dec.offset ? '0 : reg_steps[ls_dec.ar];
-    ring_dec[0].imm_add = ls_dec.offset || reg_imm[ls_dec.ar];
-    ring_dec[0].write   = ls_post ? AREG_N'(1) << ls_dec.ar : '0;
+    ring_dec[0].ar              = ls_dec.ar;
+    ring_dec[0].steps           = ls_dec.offset ? '0 : reg_steps[ls_dec.ar];
+    ring_dec[0].imm_add         = ls_dec.offset || reg_imm[ls_dec.ar];
+    ring_dec[0].write           = ls_post ? AREG_N'(1) << ls_dec.ar : '0;
     // A register-count setup carries the advances of a zero count, which
     // apply only when the count read at issue turns out to be zero.
-    ring_counted_dec           = '0;
-    ring_counted_dec[0].ar     = ls_dec.ar;
-    ring_counted_dec[0].steps  = (ls_post && ls_mem.mode == AMODE_POSTSTEP) ? STEPS_W'(1) : '0;
+    ring_counted_dec            = '0;
+    ring_counted_dec[0].ar      = ls_dec.ar;
+    ring_counted_dec[0].steps   = (ls_post && ls_mem.mode == AMODE_POSTSTEP) ? STEPS_W'(1) : '0;
     ring_counted_dec[0].imm_add = ls_dec.offset || (ls_post && ls_mem.mode == AMODE_POSTIMM);
-    ring_counted_dec[0].write  = ring_dec[0].write;
+    ring_counted_dec[0].write   = ring_dec[0].write;
 
     for (int unsigned level = 0; level < LOOP_LEVELS; level++) begin
       ring_dec[level+1].ar = issue_decode_entry_d.advance[level].ar;
@@ -535,8 +535,8 @@ module ils_decode
     hazard.lofs_write = sc_dec.lofs || ls_lofs_write;
 
     // slot 1 result path
-    hazard.c1_result = cop_dec[1].ctrl.valid;
-    hazard.c1_land = cop_dec[1].ctrl.valid ? LAND_W'(1) << c1_latency : '0;
+    hazard.c1_result  = cop_dec[1].ctrl.valid;
+    hazard.c1_land    = cop_dec[1].ctrl.valid ? LAND_W'(1) << c1_latency : '0;
     hazard.c1_pending = land_pending(c1_latency);
 
     // completion: results are written DIST_STAGES after landing, stores

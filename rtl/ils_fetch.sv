@@ -5,26 +5,26 @@
 module ils_fetch
   import ils_pkg::*;
 #(
-    parameter int unsigned QUEUE_DEPTH = 4
+  parameter int unsigned QUEUE_DEPTH = 4
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // run control
-    input logic            debug_fetch_start,
-    input logic [PC_W-1:0] debug_fetch_start_pc,
-    input logic            debug_fetch_flush,
+  // run control
+  input logic            debug_fetch_start,
+  input logic [PC_W-1:0] debug_fetch_start_pc,
+  input logic            debug_fetch_flush,
 
-    // program memory
-    output logic               fetch_pmem_req_f1,
-    output logic    [PC_W-1:0] fetch_pmem_addr_f1,
-    input  bundle_t            pmem_fetch_bundle_f2,
+  // program memory
+  output logic               fetch_pmem_req_f1,
+  output logic    [PC_W-1:0] fetch_pmem_addr_f1,
+  input  bundle_t            pmem_fetch_bundle_f2,
 
-    // decode
-    output logic         fetch_decode_valid,
-    output fetch_entry_t fetch_decode_entry,
-    input  logic         decode_fetch_ready,
-    input  loop_count_t  issue_fetch_count
+  // decode
+  output logic         fetch_decode_valid,
+  output fetch_entry_t fetch_decode_entry,
+  input  logic         decode_fetch_ready,
+  input  loop_count_t  issue_fetch_count
 );
 
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -151,26 +151,26 @@ module ils_fetch
   end
 
   ils_loop_seq u_loop_seq (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .fetch_loop_clear         (fetch_clear),
-      .fetch_loop_push_f2       (f2_setup_imm && !f2_skip),
-      .fetch_loop_start_f2      (f2_pc_q[PC_W-1:0] + 1'b1),
-      .fetch_loop_end_f2        (f2_loop.end_pc),
-      .fetch_loop_count_f2      (f2_count),
-      .fetch_loop_ar_en_f2      (f2_loop.ar_en),
-      .fetch_loop_ar_f2         (f2_loop.ar),
-      .fetch_loop_park_f2       (f2_setup_reg && !fetch_clear),
-      .fetch_loop_count_f1      (fetch_loop_count_f1),
-      .fetch_loop_pc_f1         (fetch_loop_pc_f1),
-      .fetch_loop_commit_f1     ((fetch_commit_f1 || f2_skip) && !fetch_clear),
-      .loop_fetch_branch_f1     (loop_fetch_branch_f1),
-      .loop_fetch_next_pc_f1    (loop_fetch_next_pc_f1),
-      .loop_fetch_advance_f1    (loop_fetch_advance_f1),
-      .loop_fetch_inner_end_f1  (loop_fetch_inner_end_f1),
-      .loop_fetch_full_f1       (loop_fetch_full_f1),
-      .loop_fetch_inner_valid_f2(loop_fetch_inner_valid_f2),
-      .loop_fetch_inner_last_f2 (loop_fetch_inner_last_f2)
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .fetch_loop_clear         (fetch_clear),
+    .fetch_loop_push_f2       (f2_setup_imm && !f2_skip),
+    .fetch_loop_start_f2      (f2_pc_q[PC_W-1:0] + 1'b1),
+    .fetch_loop_end_f2        (f2_loop.end_pc),
+    .fetch_loop_count_f2      (f2_count),
+    .fetch_loop_ar_en_f2      (f2_loop.ar_en),
+    .fetch_loop_ar_f2         (f2_loop.ar),
+    .fetch_loop_park_f2       (f2_setup_reg && !fetch_clear),
+    .fetch_loop_count_f1      (fetch_loop_count_f1),
+    .fetch_loop_pc_f1         (fetch_loop_pc_f1),
+    .fetch_loop_commit_f1     ((fetch_commit_f1 || f2_skip) && !fetch_clear),
+    .loop_fetch_branch_f1     (loop_fetch_branch_f1),
+    .loop_fetch_next_pc_f1    (loop_fetch_next_pc_f1),
+    .loop_fetch_advance_f1    (loop_fetch_advance_f1),
+    .loop_fetch_inner_end_f1  (loop_fetch_inner_end_f1),
+    .loop_fetch_full_f1       (loop_fetch_full_f1),
+    .loop_fetch_inner_valid_f2(loop_fetch_inner_valid_f2),
+    .loop_fetch_inner_last_f2 (loop_fetch_inner_last_f2)
   );
 
   // ===========================================================================
@@ -287,17 +287,17 @@ module ils_fetch
   end
 
   ils_fetch_queue #(
-      .DEPTH(QUEUE_DEPTH)
+    .DEPTH(QUEUE_DEPTH)
   ) u_queue (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .fetch_queue_flush   (fetch_clear),
-      .fetch_queue_push_f2 (f2_valid_q),
-      .fetch_queue_entry_f2(f2_entry),
-      .queue_fetch_count   (queue_fetch_count),
-      .queue_decode_valid  (fetch_decode_valid),
-      .queue_decode_entry  (fetch_decode_entry),
-      .decode_queue_ready  (decode_fetch_ready)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .fetch_queue_flush   (fetch_clear),
+    .fetch_queue_push_f2 (f2_valid_q),
+    .fetch_queue_entry_f2(f2_entry),
+    .queue_fetch_count   (queue_fetch_count),
+    .queue_decode_valid  (fetch_decode_valid),
+    .queue_decode_entry  (fetch_decode_entry),
+    .decode_queue_ready  (decode_fetch_ready)
   );
 
 endmodule

@@ -5,27 +5,27 @@
 module ils_fetch_checker
   import ils_pkg::*;
 #(
-    parameter  int unsigned QUEUE_DEPTH = 4,
-    localparam int unsigned COUNT_W     = $clog2(QUEUE_DEPTH + 1)
+  parameter  int unsigned QUEUE_DEPTH = 4,
+  localparam int unsigned COUNT_W     = $clog2(QUEUE_DEPTH + 1)
 ) (
-    input logic                                             clk,
-    input logic                                             rst_n,
-    input logic                                             debug_fetch_start,
-    input logic                                             debug_fetch_flush,
-    input logic                                             fetch_pmem_req_f1,
-    input logic                                             fetch_decode_valid,
-    input fetch_entry_t                                     fetch_decode_entry,
-    input logic                                             decode_fetch_ready,
-    input logic                                             issue_count_valid,
-    input logic                                             fetch_run_q,
-    input logic                                             fetch_wait_q,
-    input logic                                             f2_valid_q,
-    input fetch_entry_t                                     f2_entry,
-    input logic         [    COUNT_W-1:0]                   queue_count,
-    input logic         [LOOP_LEVELS-1:0]                   loop_valid,
-    input logic         [LOOP_LEVELS-1:0][        PC_W-1:0] loop_start,
-    input logic         [LOOP_LEVELS-1:0][        PC_W-1:0] loop_last,
-    input logic         [LOOP_LEVELS-1:0][LOOP_COUNT_W-1:0] loop_count
+  input logic                                             clk,
+  input logic                                             rst_n,
+  input logic                                             debug_fetch_start,
+  input logic                                             debug_fetch_flush,
+  input logic                                             fetch_pmem_req_f1,
+  input logic                                             fetch_decode_valid,
+  input fetch_entry_t                                     fetch_decode_entry,
+  input logic                                             decode_fetch_ready,
+  input logic                                             issue_count_valid,
+  input logic                                             fetch_run_q,
+  input logic                                             fetch_wait_q,
+  input logic                                             f2_valid_q,
+  input fetch_entry_t                                     f2_entry,
+  input logic         [    COUNT_W-1:0]                   queue_count,
+  input logic         [LOOP_LEVELS-1:0]                   loop_valid,
+  input logic         [LOOP_LEVELS-1:0][        PC_W-1:0] loop_start,
+  input logic         [LOOP_LEVELS-1:0][        PC_W-1:0] loop_last,
+  input logic         [LOOP_LEVELS-1:0][LOOP_COUNT_W-1:0] loop_count
 );
 
   logic clear;
@@ -67,7 +67,7 @@ module ils_fetch_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     fetch_decode_valid && !decode_fetch_ready && !clear
     |=> fetch_decode_valid && $stable(
-      fetch_decode_entry
+    fetch_decode_entry
   ))
   else $error("ils_fetch: head entry changed while decode was not ready");
 
@@ -132,30 +132,24 @@ module ils_fetch_checker
 endmodule
 
 bind ils_fetch ils_fetch_checker #(
-    .QUEUE_DEPTH(QUEUE_DEPTH)
+  .QUEUE_DEPTH(QUEUE_DEPTH)
 ) u_fetch_checker (
-    .clk(clk),
-    .rst_n(rst_n),
-    .debug_fetch_start(debug_fetch_start),
-    .debug_fetch_flush(debug_fetch_flush),
-    .fetch_pmem_req_f1(fetch_pmem_req_f1),
-    .fetch_decode_valid(fetch_decode_valid),
-    .fetch_decode_entry(fetch_decode_entry),
-    .decode_fetch_ready(decode_fetch_ready),
-    .issue_count_valid(issue_fetch_count.valid),
-    .fetch_run_q(fetch_run_q),
-    .fetch_wait_q(fetch_wait_q),
-    .f2_valid_q(f2_valid_q),
-    .f2_entry(f2_entry),
-    .queue_count(queue_fetch_count),
-    .loop_valid({
-      u_loop_seq.loop_q[2].valid, u_loop_seq.loop_q[1].valid, u_loop_seq.loop_q[0].valid
-    }),
-    .loop_start({
-      u_loop_seq.loop_q[2].start, u_loop_seq.loop_q[1].start, u_loop_seq.loop_q[0].start
-    }),
-    .loop_last({u_loop_seq.loop_q[2].last, u_loop_seq.loop_q[1].last, u_loop_seq.loop_q[0].last}),
-    .loop_count({
-      u_loop_seq.loop_q[2].count, u_loop_seq.loop_q[1].count, u_loop_seq.loop_q[0].count
-    })
+  .clk(clk),
+  .rst_n(rst_n),
+  .debug_fetch_start(debug_fetch_start),
+  .debug_fetch_flush(debug_fetch_flush),
+  .fetch_pmem_req_f1(fetch_pmem_req_f1),
+  .fetch_decode_valid(fetch_decode_valid),
+  .fetch_decode_entry(fetch_decode_entry),
+  .decode_fetch_ready(decode_fetch_ready),
+  .issue_count_valid(issue_fetch_count.valid),
+  .fetch_run_q(fetch_run_q),
+  .fetch_wait_q(fetch_wait_q),
+  .f2_valid_q(f2_valid_q),
+  .f2_entry(f2_entry),
+  .queue_count(queue_fetch_count),
+  .loop_valid({u_loop_seq.loop_q[2].valid, u_loop_seq.loop_q[1].valid, u_loop_seq.loop_q[0].valid}),
+  .loop_start({u_loop_seq.loop_q[2].start, u_loop_seq.loop_q[1].start, u_loop_seq.loop_q[0].start}),
+  .loop_last({u_loop_seq.loop_q[2].last, u_loop_seq.loop_q[1].last, u_loop_seq.loop_q[0].last}),
+  .loop_count({u_loop_seq.loop_q[2].count, u_loop_seq.loop_q[1].count, u_loop_seq.loop_q[0].count})
 );

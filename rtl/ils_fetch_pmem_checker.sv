@@ -5,17 +5,17 @@
 module ils_fetch_pmem_checker
   import ils_pkg::*;
 #(
-    parameter  int unsigned AXI_DATA_W   = 512,
-    localparam int unsigned BEAT_BUNDLES = AXI_DATA_W / BUNDLE_W
+  parameter  int unsigned AXI_DATA_W   = 512,
+  localparam int unsigned BEAT_BUNDLES = AXI_DATA_W / BUNDLE_W
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    fetch_pmem_req_f1,
-    input logic                    debug_host_pmem_en,
-    input logic                    host_pmem_en_q,
-    input logic                    slave_pmem_req,
-    input logic [        PC_W-1:0] slave_pmem_addr,
-    input logic [BEAT_BUNDLES-1:0] slave_pmem_bundle_en
+  input logic                    clk,
+  input logic                    rst_n,
+  input logic                    fetch_pmem_req_f1,
+  input logic                    debug_host_pmem_en,
+  input logic                    host_pmem_en_q,
+  input logic                    slave_pmem_req,
+  input logic [        PC_W-1:0] slave_pmem_addr,
+  input logic [BEAT_BUNDLES-1:0] slave_pmem_bundle_en
 );
 
   a_fetch_while_host :
@@ -36,14 +36,14 @@ module ils_fetch_pmem_checker
 endmodule
 
 bind ils_pmem ils_fetch_pmem_checker #(
-    .AXI_DATA_W(AXI_DATA_W)
+  .AXI_DATA_W(AXI_DATA_W)
 ) u_pmem_checker (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .fetch_pmem_req_f1   (fetch_pmem_req_f1),
-    .debug_host_pmem_en  (debug_host_pmem_en),
-    .host_pmem_en_q      (host_pmem_en_q),
-    .slave_pmem_req      (slave_pmem_req),
-    .slave_pmem_addr     (slave_pmem_addr),
-    .slave_pmem_bundle_en(slave_pmem_bundle_en)
+  .clk                 (clk),
+  .rst_n               (rst_n),
+  .fetch_pmem_req_f1   (fetch_pmem_req_f1),
+  .debug_host_pmem_en  (debug_host_pmem_en),
+  .host_pmem_en_q      (host_pmem_en_q),
+  .slave_pmem_req      (slave_pmem_req),
+  .slave_pmem_addr     (slave_pmem_addr),
+  .slave_pmem_bundle_en(slave_pmem_bundle_en)
 );

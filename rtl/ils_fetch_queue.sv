@@ -5,19 +5,19 @@
 module ils_fetch_queue
   import ils_pkg::*;
 #(
-    parameter  int unsigned DEPTH   = 4,
-    localparam int unsigned PTR_W   = $clog2(DEPTH),
-    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+  parameter  int unsigned DEPTH   = 4,
+  localparam int unsigned PTR_W   = $clog2(DEPTH),
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       fetch_queue_flush,
-    input  logic                       fetch_queue_push_f2,
-    input  fetch_entry_t               fetch_queue_entry_f2,
-    output logic         [COUNT_W-1:0] queue_fetch_count,
-    output logic                       queue_decode_valid,
-    output fetch_entry_t               queue_decode_entry,
-    input  logic                       decode_queue_ready
+  input  logic                       clk,
+  input  logic                       rst_n,
+  input  logic                       fetch_queue_flush,
+  input  logic                       fetch_queue_push_f2,
+  input  fetch_entry_t               fetch_queue_entry_f2,
+  output logic         [COUNT_W-1:0] queue_fetch_count,
+  output logic                       queue_decode_valid,
+  output fetch_entry_t               queue_decode_entry,
+  input  logic                       decode_queue_ready
 );
 
   localparam logic [PTR_W-1:0] LAST_PTR = PTR_W'(DEPTH - 1);

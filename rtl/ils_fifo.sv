@@ -3,35 +3,35 @@
 // =============================================================================
 
 module ils_fifo #(
-  parameter type         entry_t = logic,
-  parameter int unsigned DEPTH   = 2,
+  parameter  type         entry_t = logic,
+  parameter  int unsigned DEPTH   = 2,
   localparam int unsigned PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic               clk,
-  input  logic               rst_n,
+  input logic clk,
+  input logic rst_n,
 
-  input  logic               in_valid,
-  input  entry_t             in_data,
-  output logic               in_ready,
+  input  logic   in_valid,
+  input  entry_t in_data,
+  output logic   in_ready,
 
-  output logic               out_valid,
-  output entry_t             out_data,
-  input  logic               out_ready
+  output logic   out_valid,
+  output entry_t out_data,
+  input  logic   out_ready
 );
 
-  localparam logic [PTR_W-1:0]   LAST_PTR   = PTR_W'(DEPTH - 1);
+  localparam logic [PTR_W-1:0] LAST_PTR = PTR_W'(DEPTH - 1);
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(DEPTH);
 
-  entry_t             entry_q [DEPTH];
-  logic [PTR_W-1:0]   write_ptr_q;
-  logic [PTR_W-1:0]   read_ptr_q;
-  logic [COUNT_W-1:0] count_q;
-  logic [COUNT_W-1:0] count_next;
-  logic               in_ready_q;
-  logic               out_valid_q;
-  logic               push;
-  logic               pop;
+  entry_t               entry_q     [DEPTH];
+  logic   [  PTR_W-1:0] write_ptr_q;
+  logic   [  PTR_W-1:0] read_ptr_q;
+  logic   [COUNT_W-1:0] count_q;
+  logic   [COUNT_W-1:0] count_next;
+  logic                 in_ready_q;
+  logic                 out_valid_q;
+  logic                 push;
+  logic                 pop;
 
   assign push = in_valid && in_ready_q;
   assign pop  = out_valid_q && out_ready;

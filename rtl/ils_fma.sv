@@ -9,73 +9,73 @@ module ils_fma
   parameter  int unsigned PROD_DELAY = 0,
   localparam int unsigned WIDTH      = FMT ? 16 : 32
 ) (
-  input  logic             clk,
-  input  logic             rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // multiply operands, first stage
-  input  logic             cmac_fma_valid_mul1,
-  input  logic [WIDTH-1:0] cmac_fma_a_mul1,
-  input  logic [WIDTH-1:0] cmac_fma_b_mul1,
+  input logic             cmac_fma_valid_mul1,
+  input logic [WIDTH-1:0] cmac_fma_a_mul1,
+  input logic [WIDTH-1:0] cmac_fma_b_mul1,
 
   // addend, add stage (PROD_DELAY + 2 cycles after the operands)
-  input  logic [WIDTH-1:0] cmac_fma_c_add,
+  input logic [WIDTH-1:0] cmac_fma_c_add,
 
   // result register
-  output logic [WIDTH-1:0] fma_cmac_result_out,
-  output flags_t           fma_cmac_flags_out
+  output logic   [WIDTH-1:0] fma_cmac_result_out,
+  output flags_t             fma_cmac_flags_out
 );
 
   // ===========================================================================
   // Format
   // ===========================================================================
 
-  localparam int unsigned EXP_W     = FMT ? 5 : 8;
-  localparam int unsigned FRAC_W    = FMT ? 10 : 23;
-  localparam int unsigned PREC      = FRAC_W + 1;
-  localparam int unsigned BIAS      = (1 << (EXP_W - 1)) - 1;
-  localparam int unsigned EXP_MAX   = (1 << EXP_W) - 1;
-  localparam int unsigned PROD_W    = 2 * PREC;
-  localparam int unsigned LOW_W     = PREC / 2;
-  localparam int unsigned HIGH_W    = PREC - LOW_W;
+  localparam int unsigned EXP_W = FMT ? 5 : 8;
+  localparam int unsigned FRAC_W = FMT ? 10 : 23;
+  localparam int unsigned PREC = FRAC_W + 1;
+  localparam int unsigned BIAS = (1 << (EXP_W - 1)) - 1;
+  localparam int unsigned EXP_MAX = (1 << EXP_W) - 1;
+  localparam int unsigned PROD_W = 2 * PREC;
+  localparam int unsigned LOW_W = PREC / 2;
+  localparam int unsigned HIGH_W = PREC - LOW_W;
   localparam int unsigned SHIFT_MAX = 3 * PREC + 4;
-  localparam int unsigned SHIFT_W   = $clog2(SHIFT_MAX + 1);
-  localparam int unsigned ALIGN_W   = PREC + SHIFT_MAX;
-  localparam int unsigned SUM_W     = SHIFT_MAX + 1;
-  localparam int unsigned TOP       = SUM_W - 1;
-  localparam int unsigned COUNT_W   = $clog2(SUM_W + 1);
-  localparam int unsigned CALC_W    = EXP_W + 3;
+  localparam int unsigned SHIFT_W = $clog2(SHIFT_MAX + 1);
+  localparam int unsigned ALIGN_W = PREC + SHIFT_MAX;
+  localparam int unsigned SUM_W = SHIFT_MAX + 1;
+  localparam int unsigned TOP = SUM_W - 1;
+  localparam int unsigned COUNT_W = $clog2(SUM_W + 1);
+  localparam int unsigned CALC_W = EXP_W + 3;
 
   localparam logic [WIDTH-1:0] QNAN = FMT ? WIDTH'(F16_QNAN) : WIDTH'(F32_QNAN);
 
-  localparam logic signed [CALC_W-1:0] ONE_S       = CALC_W'(1);
-  localparam logic signed [CALC_W-1:0] BIAS_S      = CALC_W'(BIAS);
-  localparam logic signed [CALC_W-1:0] EXP_MAX_S   = CALC_W'(EXP_MAX);
-  localparam logic signed [CALC_W-1:0] REF_OFFSET  = CALC_W'(PREC + 3);
+  localparam logic signed [CALC_W-1:0] ONE_S = CALC_W'(1);
+  localparam logic signed [CALC_W-1:0] BIAS_S = CALC_W'(BIAS);
+  localparam logic signed [CALC_W-1:0] EXP_MAX_S = CALC_W'(EXP_MAX);
+  localparam logic signed [CALC_W-1:0] REF_OFFSET = CALC_W'(PREC + 3);
   localparam logic signed [CALC_W-1:0] SHIFT_MAX_S = CALC_W'(SHIFT_MAX);
 
   typedef struct packed {
-    logic                sign;
-    logic [EXP_W-1:0]    exp;
-    logic [PREC-1:0]     mant;
-    logic                zero;
-    logic                infinite;
-    logic                nan;
-    logic                snan;
+    logic             sign;
+    logic [EXP_W-1:0] exp;
+    logic [PREC-1:0]  mant;
+    logic             zero;
+    logic infinite;
+    logic             nan;
+    logic             snan;
   } operand_t;
 
   typedef struct packed {
     logic                     sign;
     logic signed [CALC_W-1:0] exp;
     logic                     zero;
-    logic                     infinite;
+    logic infinite;
     logic                     nan;
     logic                     snan;
     logic                     invalid;
   } prod_info_t;
 
   typedef struct packed {
-    prod_info_t          info;
-    logic [PROD_W-1:0]   mant;
+    prod_info_t        info;
+    logic [PROD_W-1:0] mant;
   } prod_t;
 
   typedef struct packed {
@@ -94,12 +94,12 @@ module ils_fma
     logic     exp_ones;
     logic     frac_zero;
 
-    exp_zero  = value[WIDTH-2 -: EXP_W] == '0;
-    exp_ones  = &value[WIDTH-2 -: EXP_W];
-    frac_zero = value[FRAC_W-1:0] == '0;
+    exp_zero         = value[WIDTH-2-:EXP_W] == '0;
+    exp_ones         = &value[WIDTH-2-:EXP_W];
+    frac_zero        = value[FRAC_W-1:0] == '0;
 
     operand.sign     = value[WIDTH-1];
-    operand.exp      = exp_zero ? EXP_W'(1) : value[WIDTH-2 -: EXP_W];
+    operand.exp      = exp_zero ? EXP_W'(1) : value[WIDTH-2-:EXP_W];
     operand.mant     = {~exp_zero, value[FRAC_W-1:0]};
     operand.zero     = exp_zero & frac_zero;
     operand.infinite = exp_ones & frac_zero;
@@ -112,23 +112,23 @@ module ils_fma
   // Valid pipeline
   // ===========================================================================
 
-  logic                  valid_mul2;
-  logic [PROD_DELAY:0]   valid_prod;
-  logic                  valid_add;
-  logic                  valid_round;
+  logic                valid_mul2;
+  logic [PROD_DELAY:0] valid_prod;
+  logic                valid_add;
+  logic                valid_round;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_mul2    <= 1'b0;
-      valid_prod    <= '0;
-      valid_round   <= 1'b0;
+      valid_mul2  <= 1'b0;
+      valid_prod  <= '0;
+      valid_round <= 1'b0;
     end else begin
       valid_mul2    <= cmac_fma_valid_mul1;
       valid_prod[0] <= valid_mul2;
       for (int unsigned stage = 1; stage <= PROD_DELAY; stage++) begin
         valid_prod[stage] <= valid_prod[stage-1];
       end
-      valid_round   <= valid_add;
+      valid_round <= valid_add;
     end
   end
 
@@ -138,15 +138,15 @@ module ils_fma
   // Multiply stage 1: decode and two half products
   // ===========================================================================
 
-  operand_t                  a_mul1;
-  operand_t                  b_mul1;
-  prod_info_t                info_mul1;
-  logic [PREC+LOW_W-1:0]     low_mul1;
-  logic [PREC+HIGH_W-1:0]    high_mul1;
+  operand_t                     a_mul1;
+  operand_t                     b_mul1;
+  prod_info_t                   info_mul1;
+  logic       [ PREC+LOW_W-1:0] low_mul1;
+  logic       [PREC+HIGH_W-1:0] high_mul1;
 
   always_comb begin
-    a_mul1 = decode(cmac_fma_a_mul1);
-    b_mul1 = decode(cmac_fma_b_mul1);
+    a_mul1             = decode(cmac_fma_a_mul1);
+    b_mul1             = decode(cmac_fma_b_mul1);
 
     info_mul1.sign     = a_mul1.sign ^ b_mul1.sign;
     info_mul1.exp      = $signed({3'b000, a_mul1.exp}) + $signed({3'b000, b_mul1.exp}) - BIAS_S;
@@ -156,13 +156,13 @@ module ils_fma
     info_mul1.zero     = a_mul1.zero | b_mul1.zero;
     info_mul1.invalid  = (a_mul1.infinite & b_mul1.zero) | (a_mul1.zero & b_mul1.infinite);
 
-    low_mul1  = a_mul1.mant * b_mul1.mant[LOW_W-1:0];
-    high_mul1 = a_mul1.mant * b_mul1.mant[PREC-1:LOW_W];
+    low_mul1           = a_mul1.mant * b_mul1.mant[LOW_W-1:0];
+    high_mul1          = a_mul1.mant * b_mul1.mant[PREC-1:LOW_W];
   end
 
-  prod_info_t                info_mul2;
-  logic [PREC+LOW_W-1:0]     low_mul2;
-  logic [PREC+HIGH_W-1:0]    high_mul2;
+  prod_info_t                   info_mul2;
+  logic       [ PREC+LOW_W-1:0] low_mul2;
+  logic       [PREC+HIGH_W-1:0] high_mul2;
 
   always_ff @(posedge clk) begin
     if (cmac_fma_valid_mul1) begin
@@ -177,7 +177,7 @@ module ils_fma
   // ===========================================================================
 
   prod_t prod_mul2;
-  prod_t prod_q [PROD_DELAY+1];
+  prod_t prod_q    [PROD_DELAY+1];
 
   always_comb begin
     prod_mul2.info = info_mul2;
@@ -201,21 +201,21 @@ module ils_fma
 
   prod_t                     prod_add;
   operand_t                  c_add;
-  logic signed [CALC_W-1:0]  exp_c_add;
-  logic signed [CALC_W-1:0]  exp_diff_add;
-  logic signed [CALC_W-1:0]  shift_raw_add;
+  logic signed [ CALC_W-1:0] exp_c_add;
+  logic signed [ CALC_W-1:0] exp_diff_add;
+  logic signed [ CALC_W-1:0] shift_raw_add;
   logic                      addend_big_add;
-  logic [SHIFT_W-1:0]        align_shift_add;
-  logic [ALIGN_W-1:0]        aligned_add;
-  logic [SUM_W-1:0]          addend_add;
-  logic [SUM_W-1:0]          product_add;
+  logic        [SHIFT_W-1:0] align_shift_add;
+  logic        [ALIGN_W-1:0] aligned_add;
+  logic        [  SUM_W-1:0] addend_add;
+  logic        [  SUM_W-1:0] product_add;
   logic                      subtract_add;
-  logic [SUM_W-1:0]          total_add;
-  logic [SUM_W:0]            forward_add;
-  logic [SUM_W-1:0]          reverse_add;
+  logic        [  SUM_W-1:0] total_add;
+  logic        [    SUM_W:0] forward_add;
+  logic        [  SUM_W-1:0] reverse_add;
   logic                      negative_add;
-  logic [COUNT_W-1:0]        zeros_forward_add;
-  logic [COUNT_W-1:0]        zeros_reverse_add;
+  logic        [COUNT_W-1:0] zeros_forward_add;
+  logic        [COUNT_W-1:0] zeros_reverse_add;
   logic                      invalid_add;
   logic                      tiny_product_add;
   sum_t                      sum_add;
@@ -247,7 +247,7 @@ module ils_fma
   always_comb begin
     aligned_add  = {c_add.mant, SHIFT_MAX'(0)} >> align_shift_add;
     addend_add   = {aligned_add[ALIGN_W-1:PREC], |aligned_add[PREC-1:0]};
-    product_add  = {(SUM_W-PROD_W-3)'(0), prod_add.mant, 3'b000};
+    product_add  = {(SUM_W - PROD_W - 3)'(0), prod_add.mant, 3'b000};
     subtract_add = prod_add.info.sign ^ c_add.sign;
   end
 
@@ -271,21 +271,21 @@ module ils_fma
   end
 
   ils_fma_lza #(
-    .WIDTH (SUM_W)
+    .WIDTH(SUM_W)
   ) u_lza_forward (
-    .fma_lza_x     ({2'b00, product_add}),
-    .fma_lza_y     (subtract_add ? ~{2'b00, addend_add} : {2'b00, addend_add}),
-    .fma_lza_carry (subtract_add),
-    .lza_fma_count (zeros_forward_add)
+    .fma_lza_x    ({2'b00, product_add}),
+    .fma_lza_y    (subtract_add ? ~{2'b00, addend_add} : {2'b00, addend_add}),
+    .fma_lza_carry(subtract_add),
+    .lza_fma_count(zeros_forward_add)
   );
 
   ils_fma_lza #(
-    .WIDTH (SUM_W)
+    .WIDTH(SUM_W)
   ) u_lza_reverse (
-    .fma_lza_x     ({2'b00, addend_add}),
-    .fma_lza_y     (~{2'b00, product_add}),
-    .fma_lza_carry (1'b1),
-    .lza_fma_count (zeros_reverse_add)
+    .fma_lza_x    ({2'b00, addend_add}),
+    .fma_lza_y    (~{2'b00, product_add}),
+    .fma_lza_carry(1'b1),
+    .lza_fma_count(zeros_reverse_add)
   );
 
   // Special operands bypass the datapath. A zero product returns the addend
@@ -296,7 +296,7 @@ module ils_fma
                 | (prod_add.info.infinite & c_add.infinite & subtract_add);
     tiny_product_add = c_add.zero & (sum_add.ref_exp < ONE_S);
 
-    sum_add.special       = 1'b1;
+    sum_add.special = 1'b1;
     sum_add.special_flags = '0;
     if (prod_add.info.nan | c_add.nan | invalid_add) begin
       sum_add.special_result   = QNAN;
@@ -307,12 +307,12 @@ module ils_fma
       sum_add.special_result = cmac_fma_c_add;
     end else if (prod_add.info.zero) begin
       if (c_add.zero) begin
-        sum_add.special_result = {prod_add.info.sign & c_add.sign, (WIDTH-1)'(0)};
+        sum_add.special_result = {prod_add.info.sign & c_add.sign, (WIDTH - 1)'(0)};
       end else begin
         sum_add.special_result = cmac_fma_c_add;
       end
     end else if (tiny_product_add) begin
-      sum_add.special_result   = {prod_add.info.sign, (WIDTH-1)'(0)};
+      sum_add.special_result   = {prod_add.info.sign, (WIDTH - 1)'(0)};
       sum_add.special_flags.uf = 1'b1;
       sum_add.special_flags.nx = 1'b1;
     end else begin
@@ -333,57 +333,54 @@ module ils_fma
   // Round stage: normalize, round and pack
   // ===========================================================================
 
-  logic signed [CALC_W-1:0]  limit_round;
-  logic signed [CALC_W-1:0]  zeros_round;
-  logic [COUNT_W-1:0]        shift_round;
-  logic [SUM_W-1:0]          shifted_round;
+  logic signed [ CALC_W-1:0] limit_round;
+  logic signed [ CALC_W-1:0] zeros_round;
+  logic        [COUNT_W-1:0] shift_round;
+  logic        [  SUM_W-1:0] shifted_round;
   logic                      extra_round;
-  logic [SUM_W-1:0]          norm_round;
-  logic signed [CALC_W-1:0]  exp_round;
-  logic [FRAC_W-1:0]         mant_round;
+  logic        [  SUM_W-1:0] norm_round;
+  logic signed [ CALC_W-1:0] exp_round;
+  logic        [ FRAC_W-1:0] mant_round;
   logic                      guard_round;
   logic                      sticky_round;
   logic                      tiny_round;
   logic                      huge_round;
   logic                      increment_round;
-  logic [WIDTH-2:0]          packed_round;
+  logic        [  WIDTH-2:0] packed_round;
   logic                      nonzero_round;
-  logic [WIDTH-1:0]          result_round;
+  logic        [  WIDTH-1:0] result_round;
   flags_t                    flags_round;
 
   // Normalization stops at the subnormal exponent, and the anticipated count
   // can be one short, which the extra one-bit shift corrects.
   always_comb begin
-    limit_round   = sum_round.ref_exp - ONE_S;
-    zeros_round   = $signed({{(CALC_W-COUNT_W){1'b0}}, sum_round.lead_zeros});
-    shift_round   = (zeros_round < limit_round) ? sum_round.lead_zeros
-                                                : limit_round[COUNT_W-1:0];
+    limit_round = sum_round.ref_exp - ONE_S;
+    zeros_round = $signed({{(CALC_W - COUNT_W) {1'b0}}, sum_round.lead_zeros});
+    shift_round = (zeros_round < limit_round) ? sum_round.lead_zeros : limit_round[COUNT_W-1:0];
     shifted_round = sum_round.magnitude << shift_round;
-    extra_round   = ~shifted_round[TOP]
-                  & ($signed({{(CALC_W-COUNT_W){1'b0}}, shift_round}) < limit_round);
-    norm_round    = extra_round ? {shifted_round[TOP-1:0], 1'b0} : shifted_round;
-    exp_round     = norm_round[TOP]
-                  ? sum_round.ref_exp - $signed({{(CALC_W-COUNT_W){1'b0}}, shift_round})
-                    - $signed({{(CALC_W-1){1'b0}}, extra_round})
-                  : '0;
+    extra_round = ~shifted_round[TOP] &
+      ($signed({{(CALC_W - COUNT_W) {1'b0}}, shift_round}) < limit_round);
+    norm_round = extra_round ? {shifted_round[TOP-1:0], 1'b0} : shifted_round;
+    exp_round = norm_round[TOP] ?
+      sum_round.ref_exp - $signed({{(CALC_W - COUNT_W) {1'b0}}, shift_round}) -
+      $signed({{(CALC_W - 1) {1'b0}}, extra_round}) : '0;
   end
 
   // Tininess is judged after rounding, with the round position one bit lower
   always_comb begin
-    mant_round      = norm_round[TOP-1 -: FRAC_W];
+    mant_round      = norm_round[TOP-1-:FRAC_W];
     guard_round     = norm_round[TOP-PREC];
     sticky_round    = |norm_round[TOP-PREC-1:0];
-    tiny_round      = ~norm_round[TOP]
-                    & ~(&norm_round[TOP-1 -: PREC] & norm_round[TOP-PREC-1]);
+    tiny_round      = ~norm_round[TOP] & ~(&norm_round[TOP-1-:PREC] & norm_round[TOP-PREC-1]);
     huge_round      = exp_round >= EXP_MAX_S;
     increment_round = guard_round & (sticky_round | mant_round[0]);
-    packed_round    = {exp_round[EXP_W-1:0], mant_round} + (WIDTH-1)'(increment_round);
+    packed_round    = {exp_round[EXP_W-1:0], mant_round} + (WIDTH - 1)'(increment_round);
     nonzero_round   = |sum_round.magnitude;
 
-    flags_round    = '0;
-    flags_round.of = huge_round | (&packed_round[WIDTH-2 -: EXP_W]);
-    flags_round.nx = guard_round | sticky_round | huge_round;
-    flags_round.uf = tiny_round & flags_round.nx;
+    flags_round     = '0;
+    flags_round.of  = huge_round | (&packed_round[WIDTH-2-:EXP_W]);
+    flags_round.nx  = guard_round | sticky_round | huge_round;
+    flags_round.uf  = tiny_round & flags_round.nx;
 
     if (huge_round) begin
       result_round = {sum_round.sign, EXP_W'(EXP_MAX), FRAC_W'(0)};

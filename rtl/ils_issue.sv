@@ -6,41 +6,41 @@ module ils_issue
   import ils_pkg::*;
   import ils_issue_pkg::*;
 #(
-    parameter int unsigned LANES = 16
+  parameter int unsigned LANES = 16
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // fetch
-    input  logic         fetch_decode_valid,
-    input  fetch_entry_t fetch_decode_entry,
-    output logic         decode_fetch_ready,
-    output loop_count_t  issue_fetch_count,
+  // fetch
+  input  logic         fetch_decode_valid,
+  input  fetch_entry_t fetch_decode_entry,
+  output logic         decode_fetch_ready,
+  output loop_count_t  issue_fetch_count,
 
-    // run control
-    input  logic              debug_issue_enable,
-    input  logic              debug_issue_flush,
-    input  logic              debug_issue_start,
-    output logic              issue_debug_head_valid,
-    output logic   [PC_W-1:0] issue_debug_head_pc,
-    output logic              issue_debug_issued,
-    output logic              issue_debug_end,
-    output logic              issue_debug_fault,
-    output fault_e            issue_debug_fault_cause,
-    output logic   [PC_W-1:0] issue_debug_fault_pc,
-    output logic              issue_debug_busy,
+  // run control
+  input  logic              debug_issue_enable,
+  input  logic              debug_issue_flush,
+  input  logic              debug_issue_start,
+  output logic              issue_debug_head_valid,
+  output logic   [PC_W-1:0] issue_debug_head_pc,
+  output logic              issue_debug_issued,
+  output logic              issue_debug_end,
+  output logic              issue_debug_fault,
+  output fault_e            issue_debug_fault_cause,
+  output logic   [PC_W-1:0] issue_debug_fault_pc,
+  output logic              issue_debug_busy,
 
-    // memory arbiter, semaphores and counters
-    input  logic                                     arb_issue_withhold,
-    input  logic        [SEM_N-1:0][SEM_COUNT_W-1:0] csr_issue_sem_count,
-    output sem_update_t                              issue_csr_sem_take,
-    output sem_update_t                              issue_csr_sem_post,
-    output logic                                     issue_csr_issued,
-    output stall_e                                   issue_csr_stall,
-    output logic        [      1:0]                  issue_csr_cops,
+  // memory arbiter, semaphores and counters
+  input  logic                                     arb_issue_withhold,
+  input  logic        [SEM_N-1:0][SEM_COUNT_W-1:0] csr_issue_sem_count,
+  output sem_update_t                              issue_csr_sem_take,
+  output sem_update_t                              issue_csr_sem_post,
+  output logic                                     issue_csr_issued,
+  output stall_e                                   issue_csr_stall,
+  output logic        [      1:0]                  issue_csr_cops,
 
-    // lanes
-    output dist_t issue_lane_dist_x
+  // lanes
+  output dist_t issue_lane_dist_x
 );
 
   // ===========================================================================
@@ -77,10 +77,10 @@ module ils_issue
   end
 
   ils_decode #(
-      .LANES(LANES)
+    .LANES(LANES)
   ) u_decode (
-      .issue_decode_entry_d (entry_d),
-      .decode_issue_bundle_d(decode_issue_bundle_d)
+    .issue_decode_entry_d (entry_d),
+    .decode_issue_bundle_d(decode_issue_bundle_d)
   );
 
   // ===========================================================================
@@ -122,36 +122,36 @@ module ils_issue
   logic [    ADDR_W-1:0] seta_value_i;
 
   ils_scoreboard u_scoreboard (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .issue_sb_clear_i        (debug_issue_start),
-      .issue_sb_fire_i         (fire_i),
-      .issue_sb_hazard_i       (bundle_i.hazard),
-      .issue_sb_src_read_i     (bundle_i.ls.src_read),
-      .issue_sb_src_i          (bundle_i.ls.src),
-      .issue_sb_operand_i      ({bundle_i.cop[1].operand, bundle_i.cop[0].operand}),
-      .sb_issue_operand_stall_i(sb_issue_operand_stall_i),
-      .sb_issue_order_stall_i  (sb_issue_order_stall_i),
-      .sb_issue_src_fwd_i      (sb_issue_src_fwd_i),
-      .sb_issue_lofs_fwd_i     (sb_issue_lofs_fwd_i),
-      .sb_issue_a_fwd_i        (sb_issue_a_fwd_i),
-      .sb_issue_c_fwd_i        (sb_issue_c_fwd_i),
-      .sb_issue_acc_fwd_i      (sb_issue_acc_fwd_i),
-      .sb_issue_busy           (sb_issue_busy)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .issue_sb_clear_i        (debug_issue_start),
+    .issue_sb_fire_i         (fire_i),
+    .issue_sb_hazard_i       (bundle_i.hazard),
+    .issue_sb_src_read_i     (bundle_i.ls.src_read),
+    .issue_sb_src_i          (bundle_i.ls.src),
+    .issue_sb_operand_i      ({bundle_i.cop[1].operand, bundle_i.cop[0].operand}),
+    .sb_issue_operand_stall_i(sb_issue_operand_stall_i),
+    .sb_issue_order_stall_i  (sb_issue_order_stall_i),
+    .sb_issue_src_fwd_i      (sb_issue_src_fwd_i),
+    .sb_issue_lofs_fwd_i     (sb_issue_lofs_fwd_i),
+    .sb_issue_a_fwd_i        (sb_issue_a_fwd_i),
+    .sb_issue_c_fwd_i        (sb_issue_c_fwd_i),
+    .sb_issue_acc_fwd_i      (sb_issue_acc_fwd_i),
+    .sb_issue_busy           (sb_issue_busy)
   );
 
   ils_scalar u_scalar (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .issue_scalar_clear_i   (debug_issue_start),
-      .issue_scalar_fire_i    (fire_i),
-      .issue_scalar_op_i      (bundle_i.sc.alu),
-      .issue_scalar_splat_hi_i(bundle_i.ls.rs_hi),
-      .issue_scalar_splat_lo_i(bundle_i.ls.rs_lo),
-      .issue_scalar_lane_reg_i(bundle_i.cop[1].ctrl.c[SREG_W-1:0]),
-      .scalar_issue_splat_i   (scalar_issue_splat_i),
-      .scalar_issue_lane_i    (scalar_issue_lane_i),
-      .scalar_issue_value_i   (scalar_issue_value_i)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .issue_scalar_clear_i   (debug_issue_start),
+    .issue_scalar_fire_i    (fire_i),
+    .issue_scalar_op_i      (bundle_i.sc.alu),
+    .issue_scalar_splat_hi_i(bundle_i.ls.rs_hi),
+    .issue_scalar_splat_lo_i(bundle_i.ls.rs_lo),
+    .issue_scalar_lane_reg_i(bundle_i.cop[1].ctrl.c[SREG_W-1:0]),
+    .scalar_issue_splat_i   (scalar_issue_splat_i),
+    .scalar_issue_lane_i    (scalar_issue_lane_i),
+    .scalar_issue_value_i   (scalar_issue_value_i)
   );
 
   assign seta_value_i = bundle_i.sc.from_sreg ? scalar_issue_value_i : bundle_i.sc.value;
@@ -164,18 +164,18 @@ module ils_issue
                 : bundle_i.ring;
 
   ils_agu u_agu (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .issue_agu_clear_i     (debug_issue_start),
-      .issue_agu_fire_i      (fire_i),
-      .issue_agu_ring_i      (ring_i),
-      .issue_agu_imm_i       (bundle_i.ls.imm),
-      .issue_agu_offset_i    (bundle_i.ls.offset),
-      .issue_agu_seta_i      (bundle_i.sc.seta),
-      .issue_agu_seta_ar_i   (bundle_i.sc.seta_ar),
-      .issue_agu_seta_field_i(bundle_i.sc.seta_field),
-      .issue_agu_seta_value_i(seta_value_i),
-      .agu_issue_addr_i      (agu_issue_addr_i)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .issue_agu_clear_i     (debug_issue_start),
+    .issue_agu_fire_i      (fire_i),
+    .issue_agu_ring_i      (ring_i),
+    .issue_agu_imm_i       (bundle_i.ls.imm),
+    .issue_agu_offset_i    (bundle_i.ls.offset),
+    .issue_agu_seta_i      (bundle_i.sc.seta),
+    .issue_agu_seta_ar_i   (bundle_i.sc.seta_ar),
+    .issue_agu_seta_field_i(bundle_i.sc.seta_field),
+    .issue_agu_seta_value_i(seta_value_i),
+    .agu_issue_addr_i      (agu_issue_addr_i)
   );
 
   // ===========================================================================

@@ -10,33 +10,33 @@
 module ils_issue_checker
   import ils_pkg::*;
 #(
-    parameter int unsigned LANES = 16
+  parameter int unsigned LANES = 16
 ) (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic                                      fetch_decode_valid,
-    input fetch_entry_t                              fetch_decode_entry,
-    input logic                                      decode_fetch_ready,
-    input loop_count_t                               issue_fetch_count,
-    input logic                                      debug_issue_enable,
-    input logic                                      debug_issue_flush,
-    input logic                                      debug_issue_start,
-    input logic                                      issue_debug_head_valid,
-    input logic         [ PC_W-1:0]                  issue_debug_head_pc,
-    input logic                                      issue_debug_issued,
-    input logic                                      issue_debug_end,
-    input logic                                      issue_debug_fault,
-    input fault_e                                    issue_debug_fault_cause,
-    input logic         [ PC_W-1:0]                  issue_debug_fault_pc,
-    input logic                                      issue_debug_busy,
-    input logic                                      arb_issue_withhold,
-    input logic         [SEM_N-1:0][SEM_COUNT_W-1:0] csr_issue_sem_count,
-    input sem_update_t                               issue_csr_sem_take,
-    input sem_update_t                               issue_csr_sem_post,
-    input logic                                      issue_csr_issued,
-    input stall_e                                    issue_csr_stall,
-    input logic         [      1:0]                  issue_csr_cops,
-    input dist_t                                     issue_lane_dist_x
+  input logic                                      clk,
+  input logic                                      rst_n,
+  input logic                                      fetch_decode_valid,
+  input fetch_entry_t                              fetch_decode_entry,
+  input logic                                      decode_fetch_ready,
+  input loop_count_t                               issue_fetch_count,
+  input logic                                      debug_issue_enable,
+  input logic                                      debug_issue_flush,
+  input logic                                      debug_issue_start,
+  input logic                                      issue_debug_head_valid,
+  input logic         [ PC_W-1:0]                  issue_debug_head_pc,
+  input logic                                      issue_debug_issued,
+  input logic                                      issue_debug_end,
+  input logic                                      issue_debug_fault,
+  input fault_e                                    issue_debug_fault_cause,
+  input logic         [ PC_W-1:0]                  issue_debug_fault_pc,
+  input logic                                      issue_debug_busy,
+  input logic                                      arb_issue_withhold,
+  input logic         [SEM_N-1:0][SEM_COUNT_W-1:0] csr_issue_sem_count,
+  input sem_update_t                               issue_csr_sem_take,
+  input sem_update_t                               issue_csr_sem_post,
+  input logic                                      issue_csr_issued,
+  input stall_e                                    issue_csr_stall,
+  input logic         [      1:0]                  issue_csr_cops,
+  input dist_t                                     issue_lane_dist_x
 );
   /* verilator lint_on SYNCASYNCNET */
   /* verilator lint_on UNUSEDSIGNAL */
@@ -170,8 +170,8 @@ module ils_issue_checker
     end
 
     if (bus.ls.valid && ls_writes_vreg(
-            bus.ls.func
-        ) && (vreg_land_q[bus.ls.dst] >= issue_time + LATENCY_LS)) begin
+        bus.ls.func
+      ) && (vreg_land_q[bus.ls.dst] >= issue_time + LATENCY_LS)) begin
       order_wrong = 1'b1;
     end
     if ((bus.lofs.valid || (bus.ls.valid && (bus.ls.func == LS_LOFSV)))
@@ -234,7 +234,7 @@ module ils_issue_checker
         if (bus.cop[slot].valid) begin
           if (bus.cop[slot].dst_acc) begin
             acc_land_q[slot][bus.cop[slot].dst[ACC_W-1:0]] <= issue_time +
-                cop_latency(slot, bus.cop[slot].func);
+              cop_latency(slot, bus.cop[slot].func);
           end else begin
             vreg_land_q[bus.cop[slot].dst] <= issue_time + cop_latency(slot, bus.cop[slot].func);
             vreg_path_q[bus.cop[slot].dst] <= (slot == 0) ? FWD_C0 : FWD_C1;
@@ -374,7 +374,7 @@ module ils_issue_checker
   a_dist_cops :
   assert property (@(posedge clk) disable iff (!rst_n)
     issue_csr_issued |=> 2'(bus.cop[0].valid) + 2'(bus.cop[1].valid) == $past(
-      issue_csr_cops
+    issue_csr_cops
   ))
   else $error("issue: compute operation count disagrees with the bus");
 

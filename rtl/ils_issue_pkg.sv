@@ -149,7 +149,7 @@ package ils_issue_pkg;
     ls_dec_t                    ls;
     cop_dec_t [1:0]             cop;
     ring_dec_t [RING_UNITS-1:0] ring;
-    ring_dec_t [RING_UNITS-1:0] ring_counted;  // without the loop-end advances
+    ring_dec_t [RING_UNITS-1:0] ring_counted;     // without the loop-end advances
     hazard_dec_t                hazard;
     logic                       mem;
     logic [1:0]                 cops;

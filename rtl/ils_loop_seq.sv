@@ -5,34 +5,34 @@
 module ils_loop_seq
   import ils_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
-    input logic fetch_loop_clear,
+  input logic clk,
+  input logic rst_n,
+  input logic fetch_loop_clear,
 
-    // setup decoded in F2
-    input logic                    fetch_loop_push_f2,
-    input logic [        PC_W-1:0] fetch_loop_start_f2,
-    input logic [        PC_W-1:0] fetch_loop_end_f2,
-    input logic [LOOP_COUNT_W-1:0] fetch_loop_count_f2,
-    input logic                    fetch_loop_ar_en_f2,
-    input logic [      AREG_W-1:0] fetch_loop_ar_f2,
+  // setup decoded in F2
+  input logic                    fetch_loop_push_f2,
+  input logic [        PC_W-1:0] fetch_loop_start_f2,
+  input logic [        PC_W-1:0] fetch_loop_end_f2,
+  input logic [LOOP_COUNT_W-1:0] fetch_loop_count_f2,
+  input logic                    fetch_loop_ar_en_f2,
+  input logic [      AREG_W-1:0] fetch_loop_ar_f2,
 
-    // register-count setup
-    input logic        fetch_loop_park_f2,
-    input loop_count_t fetch_loop_count_f1,
+  // register-count setup
+  input logic        fetch_loop_park_f2,
+  input loop_count_t fetch_loop_count_f1,
 
-    // evaluation
-    input  logic     [         PC_W:0] fetch_loop_pc_f1,
-    input  logic                       fetch_loop_commit_f1,
-    output logic                       loop_fetch_branch_f1,
-    output logic     [         PC_W:0] loop_fetch_next_pc_f1,
-    output advance_t [LOOP_LEVELS-1:0] loop_fetch_advance_f1,
-    output logic                       loop_fetch_inner_end_f1,
-    output logic                       loop_fetch_full_f1,
+  // evaluation
+  input  logic     [         PC_W:0] fetch_loop_pc_f1,
+  input  logic                       fetch_loop_commit_f1,
+  output logic                       loop_fetch_branch_f1,
+  output logic     [         PC_W:0] loop_fetch_next_pc_f1,
+  output advance_t [LOOP_LEVELS-1:0] loop_fetch_advance_f1,
+  output logic                       loop_fetch_inner_end_f1,
+  output logic                       loop_fetch_full_f1,
 
-    // innermost active loop
-    output logic            loop_fetch_inner_valid_f2,
-    output logic [PC_W-1:0] loop_fetch_inner_last_f2
+  // innermost active loop
+  output logic            loop_fetch_inner_valid_f2,
+  output logic [PC_W-1:0] loop_fetch_inner_last_f2
 );
 
   typedef struct packed {

@@ -5,37 +5,37 @@
 module ils_lsu
   import ils_pkg::*;
 #(
-  parameter int unsigned DMEM_WORDS = 1024,
-  localparam int unsigned ROW_W     = $clog2(DMEM_WORDS / SUB_BANKS)
+  parameter  int unsigned DMEM_WORDS = 1024,
+  localparam int unsigned ROW_W      = $clog2(DMEM_WORDS / SUB_BANKS)
 ) (
-  input  logic                  clk,
-  input  logic                  rst_n,
-  input  logic [LANE_IDX_W-1:0] lane_index,
-  input  logic                  lane_lsu_clear,
+  input logic                  clk,
+  input logic                  rst_n,
+  input logic [LANE_IDX_W-1:0] lane_index,
+  input logic                  lane_lsu_clear,
 
   // operand read stage (the lane reads the source register itself)
   /* verilator lint_off UNUSEDSIGNAL */
-  input  dist_ls_t              lane_lsu_op_r,
+  input dist_ls_t                 lane_lsu_op_r,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  dist_lofs_t            lane_lsu_lofs_r,
-  input  logic [VDATA_W-1:0]    lane_lsu_src_r,
+  input dist_lofs_t               lane_lsu_lofs_r,
+  input logic       [VDATA_W-1:0] lane_lsu_src_r,
 
   // sub-bank claim for the arbiter
-  output logic [SUB_BANKS-1:0]  lsu_arb_core_use_a,
+  output logic [SUB_BANKS-1:0] lsu_arb_core_use_a,
 
   // data memory
   output logic                  lsu_dmem_req_m,
   output logic                  lsu_dmem_we_m,
-  output logic [ROW_W-1:0]      lsu_dmem_row_m,
+  output logic [     ROW_W-1:0] lsu_dmem_row_m,
   output logic [SUB_BANK_W-1:0] lsu_dmem_sub_m,
-  output logic [1:0]            lsu_dmem_mask_m,
-  output logic [VDATA_W-1:0]    lsu_dmem_data_m,
-  input  logic [VDATA_W-1:0]    dmem_lsu_data_d,
+  output logic [           1:0] lsu_dmem_mask_m,
+  output logic [   VDATA_W-1:0] lsu_dmem_data_m,
+  input  logic [   VDATA_W-1:0] dmem_lsu_data_d,
 
   // result register
-  output logic                  lsu_lane_we_w,
-  output logic [VREG_W-1:0]     lsu_lane_waddr_w,
-  output logic [VDATA_W-1:0]    lsu_lane_wdata_w
+  output logic               lsu_lane_we_w,
+  output logic [ VREG_W-1:0] lsu_lane_waddr_w,
+  output logic [VDATA_W-1:0] lsu_lane_wdata_w
 );
 
   localparam int unsigned ROW_LSB = 1 + SUB_BANK_W;
@@ -68,25 +68,25 @@ module ils_lsu
     return (func == LS_ST64) || (func == LS_ST32);
   endfunction
 
-  logic [ADDR_W-1:0] lofs_q;
-  logic              lofs_we_w;
-  logic [ADDR_W-1:0] lofs_wdata_w;
+  logic     [   ADDR_W-1:0] lofs_q;
+  logic                     lofs_we_w;
+  logic     [   ADDR_W-1:0] lofs_wdata_w;
 
   // ===========================================================================
   // R stage: lane address
   // ===========================================================================
 
-  logic [ADDR_W-1:0]    offset_r;
-  logic [ADDR_W-1:0]    addr_r;
-  logic                 memory_r;
-  logic [SUB_BANKS-1:0] use_r;
-  stage_a_t             stage_r;
+  logic     [   ADDR_W-1:0] offset_r;
+  logic     [   ADDR_W-1:0] addr_r;
+  logic                     memory_r;
+  logic     [SUB_BANKS-1:0] use_r;
+  stage_a_t                 stage_r;
 
   always_comb begin
-    offset_r = lane_lsu_op_r.lofs_fwd ? lofs_wdata_w : lofs_q;
-    addr_r   = lane_lsu_op_r.addr + (lane_lsu_op_r.lofs_en ? offset_r : '0);
-    memory_r = lane_lsu_op_r.valid && is_memory(lane_lsu_op_r.func);
-    use_r    = memory_r ? SUB_BANKS'(1) << addr_r[1 +: SUB_BANK_W] : '0;
+    offset_r      = lane_lsu_op_r.lofs_fwd ? lofs_wdata_w : lofs_q;
+    addr_r        = lane_lsu_op_r.addr + (lane_lsu_op_r.lofs_en ? offset_r : '0);
+    memory_r      = lane_lsu_op_r.valid && is_memory(lane_lsu_op_r.func);
+    use_r         = memory_r ? SUB_BANKS'(1) << addr_r[1+:SUB_BANK_W] : '0;
 
     stage_r.func  = lane_lsu_op_r.func;
     stage_r.dst   = lane_lsu_op_r.dst;
@@ -98,11 +98,11 @@ module ils_lsu
   // A stage: registered address
   // ===========================================================================
 
-  logic                 valid_a;
-  stage_a_t             stage_a;
-  logic [SUB_BANKS-1:0] use_a;
-  logic                 lofs_valid_a;
-  logic [ADDR_W-1:0]    lofs_value_a;
+  logic                     valid_a;
+  stage_a_t                 stage_a;
+  logic     [SUB_BANKS-1:0] use_a;
+  logic                     lofs_valid_a;
+  logic     [   ADDR_W-1:0] lofs_value_a;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -131,20 +131,20 @@ module ils_lsu
   // M stage: sub-bank access
   // ===========================================================================
 
-  logic                  memory_a;
-  logic [1:0]            mask_a;
-  logic [VDATA_W-1:0]    data_a;
-  logic [ADDR_W-1:0]     lofs_product_a;
-  stage_m_t              stage_m;
-  logic                  valid_m;
-  logic                  lofs_valid_m;
-  logic [ADDR_W-1:0]     lofs_product_m;
-  logic                  req_m;
-  logic                  we_m;
-  logic [ROW_W-1:0]      row_m;
-  logic [SUB_BANK_W-1:0] sub_m;
-  logic [1:0]            mask_m;
-  logic [VDATA_W-1:0]    data_m;
+  logic                      memory_a;
+  logic     [           1:0] mask_a;
+  logic     [   VDATA_W-1:0] data_a;
+  logic     [    ADDR_W-1:0] lofs_product_a;
+  stage_m_t                  stage_m;
+  logic                      valid_m;
+  logic                      lofs_valid_m;
+  logic     [    ADDR_W-1:0] lofs_product_m;
+  logic                      req_m;
+  logic                      we_m;
+  logic     [     ROW_W-1:0] row_m;
+  logic     [SUB_BANK_W-1:0] sub_m;
+  logic     [           1:0] mask_m;
+  logic     [   VDATA_W-1:0] data_m;
 
   always_comb begin
     memory_a = valid_a && is_memory(stage_a.func);
@@ -156,7 +156,7 @@ module ils_lsu
     end
 
     // A 32-bit store drives its word on both halves and the mask picks one
-    data_a = (stage_a.func == LS_ST32) ? {2{stage_a.value[HALF_W-1:0]}} : stage_a.value;
+    data_a         = (stage_a.func == LS_ST32) ? {2{stage_a.value[HALF_W-1:0]}} : stage_a.value;
 
     lofs_product_a = ADDR_W'(lofs_value_a * lane_index);
   end
@@ -182,8 +182,8 @@ module ils_lsu
       stage_m.func      <= stage_a.func;
       stage_m.dst       <= stage_a.dst;
       stage_m.high_half <= stage_a.addr[0];
-      row_m             <= stage_a.addr[ROW_LSB +: ROW_W];
-      sub_m             <= stage_a.addr[1 +: SUB_BANK_W];
+      row_m             <= stage_a.addr[ROW_LSB+:ROW_W];
+      sub_m             <= stage_a.addr[1+:SUB_BANK_W];
       data_m            <= data_a;
     end
     if (lofs_valid_a) begin
@@ -202,10 +202,10 @@ module ils_lsu
   // D stage: read data
   // ===========================================================================
 
-  logic              valid_d;
-  stage_d_t          stage_d;
-  logic              lofs_valid_d;
-  logic [ADDR_W-1:0] lofs_product_d;
+  logic                  valid_d;
+  stage_d_t              stage_d;
+  logic                  lofs_valid_d;
+  logic     [ADDR_W-1:0] lofs_product_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,7 +237,7 @@ module ils_lsu
   logic [VDATA_W-1:0] result_d;
   logic               lofsv_d;
   logic               we_w;
-  logic [VREG_W-1:0]  waddr_w;
+  logic [ VREG_W-1:0] waddr_w;
   logic [VDATA_W-1:0] wdata_w;
 
   always_comb begin
@@ -247,8 +247,10 @@ module ils_lsu
     case (stage_d.func)
       LS_LD64: result_d = dmem_lsu_data_d;
       LS_LD32: begin
-        result_d = {{HALF_W{1'b0}}, stage_d.high_half ? dmem_lsu_data_d[VDATA_W-1:HALF_W]
-                                                      : dmem_lsu_data_d[HALF_W-1:0]};
+        result_d = {
+          {HALF_W{1'b0}},
+          stage_d.high_half ? dmem_lsu_data_d[VDATA_W-1:HALF_W] : dmem_lsu_data_d[HALF_W-1:0]
+        };
       end
       default: result_d = stage_d.value;
     endcase

@@ -7,26 +7,26 @@ module ils_permute
 #(
   parameter int unsigned LANES = 16
 ) (
-  input  logic                          clk,
-  input  logic                          rst_n,
+  input  logic                               clk,
+  input  logic                               rst_n,
   // Only valid, func, fmt and sel of the compute slot bus concern this unit.
   /* verilator lint_off UNUSEDSIGNAL */
-  input  dist_cop_t                     issue_perm_cop_x,
+  input  dist_cop_t                          issue_perm_cop_x,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic [LANES-1:0][VDATA_W-1:0] lane_perm_operand_r,
-  output logic                          perm_lane_valid_w,
-  output logic [LANES-1:0][VDATA_W-1:0] perm_lane_result_w,
-  output flags_t                        perm_lane_flags_w
+  input  logic      [LANES-1:0][VDATA_W-1:0] lane_perm_operand_r,
+  output logic                               perm_lane_valid_w,
+  output logic      [LANES-1:0][VDATA_W-1:0] perm_lane_result_w,
+  output flags_t                             perm_lane_flags_w
 );
 
-  localparam int unsigned LEVELS      = $clog2(LANES);
-  localparam int unsigned NODES       = 2 * LANES - 1;
-  localparam int unsigned NODE_DEPTH  = 3;
-  localparam int unsigned ROOT_STAGE  = NODE_DEPTH * LEVELS + 1;
-  localparam int unsigned XCHG_LAST   = LAT_PERM_XCHG - 1;
-  localparam int unsigned RED_LAST    = LAT_PERM_RED - 1;
+  localparam int unsigned LEVELS = $clog2(LANES);
+  localparam int unsigned NODES = 2 * LANES - 1;
+  localparam int unsigned NODE_DEPTH = 3;
+  localparam int unsigned ROOT_STAGE = NODE_DEPTH * LEVELS + 1;
+  localparam int unsigned XCHG_LAST = LAT_PERM_XCHG - 1;
+  localparam int unsigned RED_LAST = LAT_PERM_RED - 1;
   localparam int unsigned XCHG_DELAYS = XCHG_LAST - 2;
-  localparam int unsigned RED_DELAYS  = RED_LAST - ROOT_STAGE;
+  localparam int unsigned RED_DELAYS = RED_LAST - ROOT_STAGE;
 
   if (LANES < 2 || LANES > 16 || LANES != 2 ** LEVELS) begin : g_lanes_check
     $error("ils_permute: LANES must be 2, 4, 8 or 16");
@@ -81,9 +81,9 @@ module ils_permute
   // ===========================================================================
 
   // Index k of each vector is the stage k cycles after the operand read.
-  logic [XCHG_LAST:1]    xchg_valid_e;
-  logic [RED_LAST:1]     red_valid_e;
-  logic [ROOT_STAGE:1]   red_fmt_e;
+  logic [   XCHG_LAST:1] xchg_valid_e;
+  logic [    RED_LAST:1] red_valid_e;
+  logic [  ROOT_STAGE:1] red_fmt_e;
   logic                  xchg_bcast_e1;
   logic [LANE_IDX_W-1:0] xchg_sel_e1;
 
@@ -92,10 +92,8 @@ module ils_permute
       xchg_valid_e <= '0;
       red_valid_e  <= '0;
     end else begin
-      xchg_valid_e <= {xchg_valid_e[XCHG_LAST-1:1],
-                       perm_valid_r && perm_op_r.func != PERM_RED};
-      red_valid_e  <= {red_valid_e[RED_LAST-1:1],
-                       perm_valid_r && perm_op_r.func == PERM_RED};
+      xchg_valid_e <= {xchg_valid_e[XCHG_LAST-1:1], perm_valid_r && perm_op_r.func != PERM_RED};
+      red_valid_e  <= {red_valid_e[RED_LAST-1:1], perm_valid_r && perm_op_r.func == PERM_RED};
     end
   end
 
@@ -128,9 +126,9 @@ module ils_permute
   // Broadcast and butterfly
   // ===========================================================================
 
-  logic [VDATA_W-1:0]            bcast_data_e1;
-  logic [LANES-1:0][VDATA_W-1:0] bfly_data_e1;
-  logic [LANES-1:0][VDATA_W-1:0] xchg_data_e2;
+  logic [VDATA_W-1:0]              bcast_data_e1;
+  logic [  LANES-1:0][VDATA_W-1:0] bfly_data_e1;
+  logic [  LANES-1:0][VDATA_W-1:0] xchg_data_e2;
 
   // Each lane sees only LEVELS butterfly partners, so one shared broadcast
   // mux and a small partner mux per lane replace a full crossbar.
@@ -193,19 +191,19 @@ module ils_permute
     assign child_flags = tree_flags[2*node+1] | tree_flags[2*node+2];
 
     ils_permute_node u_node (
-      .clk                (clk),
-      .tree_node_valid_s0 (red_valid_e[STAGE]),
-      .tree_node_valid_s1 (red_valid_e[STAGE+1]),
-      .tree_node_valid_s2 (red_valid_e[STAGE+2]),
-      .tree_node_fmt_s0   (red_fmt_e[STAGE]),
-      .tree_node_fmt_s1   (red_fmt_e[STAGE+1]),
-      .tree_node_fmt_s2   (red_fmt_e[STAGE+2]),
-      .tree_node_fmt_s3   (red_fmt_e[STAGE+3]),
-      .tree_node_left_s0  (tree_sum[2*node+1]),
-      .tree_node_right_s0 (tree_sum[2*node+2]),
-      .tree_node_flags_s0 (child_flags),
-      .node_tree_sum_s3   (tree_sum[node]),
-      .node_tree_flags_s3 (tree_flags[node])
+      .clk               (clk),
+      .tree_node_valid_s0(red_valid_e[STAGE]),
+      .tree_node_valid_s1(red_valid_e[STAGE+1]),
+      .tree_node_valid_s2(red_valid_e[STAGE+2]),
+      .tree_node_fmt_s0  (red_fmt_e[STAGE]),
+      .tree_node_fmt_s1  (red_fmt_e[STAGE+1]),
+      .tree_node_fmt_s2  (red_fmt_e[STAGE+2]),
+      .tree_node_fmt_s3  (red_fmt_e[STAGE+3]),
+      .tree_node_left_s0 (tree_sum[2*node+1]),
+      .tree_node_right_s0(tree_sum[2*node+2]),
+      .tree_node_flags_s0(child_flags),
+      .node_tree_sum_s3  (tree_sum[node]),
+      .node_tree_flags_s3(tree_flags[node])
     );
   end
 

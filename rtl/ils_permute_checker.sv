@@ -7,13 +7,13 @@ module ils_permute_checker
 #(
   parameter int unsigned LANES = 16
 ) (
-  input logic                     clk,
-  input logic                     rst_n,
-  input logic                     perm_valid_r,
-  input perm_func_e               perm_func_r,
-  input logic [LANE_IDX_W-1:0]    perm_sel_r,
-  input logic [LAT_PERM_XCHG-1:1] xchg_valid_e,
-  input logic [LAT_PERM_RED-1:1]  red_valid_e
+  input logic                           clk,
+  input logic                           rst_n,
+  input logic                           perm_valid_r,
+  input perm_func_e                     perm_func_r,
+  input logic       [   LANE_IDX_W-1:0] perm_sel_r,
+  input logic       [LAT_PERM_XCHG-1:1] xchg_valid_e,
+  input logic       [ LAT_PERM_RED-1:1] red_valid_e
 );
 
   localparam int unsigned LEVELS = $clog2(LANES);
@@ -35,13 +35,13 @@ module ils_permute_checker
 endmodule
 
 bind ils_permute ils_permute_checker #(
-  .LANES (LANES)
+  .LANES(LANES)
 ) u_permute_checker (
-  .clk          (clk),
-  .rst_n        (rst_n),
-  .perm_valid_r (perm_valid_r),
-  .perm_func_r  (perm_op_r.func),
-  .perm_sel_r   (perm_op_r.sel),
-  .xchg_valid_e (xchg_valid_e),
-  .red_valid_e  (red_valid_e)
+  .clk         (clk),
+  .rst_n       (rst_n),
+  .perm_valid_r(perm_valid_r),
+  .perm_func_r (perm_op_r.func),
+  .perm_sel_r  (perm_op_r.sel),
+  .xchg_valid_e(xchg_valid_e),
+  .red_valid_e (red_valid_e)
 );

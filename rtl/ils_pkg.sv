@@ -10,44 +10,44 @@ package ils_pkg;
   // Geometry
   // ===========================================================================
 
-  localparam int unsigned BUNDLE_W     = 128;
-  localparam int unsigned SLOT_W       = 32;
-  localparam int unsigned PMEM_DEPTH   = 2048;
-  localparam int unsigned PC_W         = 11;
-  localparam int unsigned PMEM_BANKS   = 8;
-  localparam int unsigned PMEM_BANK_W  = 3;
-  localparam int unsigned PMEM_ROWS    = 256;
-  localparam int unsigned PMEM_ROW_W   = 8;
+  localparam int unsigned BUNDLE_W = 128;
+  localparam int unsigned SLOT_W = 32;
+  localparam int unsigned PMEM_DEPTH = 2048;
+  localparam int unsigned PC_W = 11;
+  localparam int unsigned PMEM_BANKS = 8;
+  localparam int unsigned PMEM_BANK_W = 3;
+  localparam int unsigned PMEM_ROWS = 256;
+  localparam int unsigned PMEM_ROW_W = 8;
 
-  localparam int unsigned VREG_N       = 32;
-  localparam int unsigned VREG_W       = 5;
-  localparam int unsigned VDATA_W      = 64;
-  localparam int unsigned HALF_W       = 32;
-  localparam int unsigned ACC_N        = 4;
-  localparam int unsigned ACC_W        = 2;
-  localparam int unsigned SREG_N       = 16;
-  localparam int unsigned SREG_W       = 4;
-  localparam int unsigned SDATA_W      = 32;
-  localparam int unsigned AREG_N       = 8;
-  localparam int unsigned AREG_W       = 3;
-  localparam int unsigned ADDR_W       = 16;
-  localparam int unsigned LOOP_LEVELS  = 3;
+  localparam int unsigned VREG_N = 32;
+  localparam int unsigned VREG_W = 5;
+  localparam int unsigned VDATA_W = 64;
+  localparam int unsigned HALF_W = 32;
+  localparam int unsigned ACC_N = 4;
+  localparam int unsigned ACC_W = 2;
+  localparam int unsigned SREG_N = 16;
+  localparam int unsigned SREG_W = 4;
+  localparam int unsigned SDATA_W = 32;
+  localparam int unsigned AREG_N = 8;
+  localparam int unsigned AREG_W = 3;
+  localparam int unsigned ADDR_W = 16;
+  localparam int unsigned LOOP_LEVELS = 3;
   localparam int unsigned LOOP_COUNT_W = 16;
-  localparam int unsigned SEM_N        = 4;
-  localparam int unsigned SEM_IDX_W    = 2;
-  localparam int unsigned SEM_COUNT_W  = 16;
-  localparam int unsigned SUB_BANKS    = 4;
-  localparam int unsigned SUB_BANK_W   = 2;
-  localparam int unsigned LANE_IDX_W   = 4;
-  localparam int unsigned COUNTER_W    = 64;
+  localparam int unsigned SEM_N = 4;
+  localparam int unsigned SEM_IDX_W = 2;
+  localparam int unsigned SEM_COUNT_W = 16;
+  localparam int unsigned SUB_BANKS = 4;
+  localparam int unsigned SUB_BANK_W = 2;
+  localparam int unsigned LANE_IDX_W = 4;
+  localparam int unsigned COUNTER_W = 64;
 
   // Host ports
-  localparam int unsigned AXI_ADDR_W   = 32;
-  localparam int unsigned AXI_ID_W     = 4;
-  localparam int unsigned AXIL_ADDR_W  = 12;
-  localparam int unsigned AXIL_DATA_W  = 32;
+  localparam int unsigned AXI_ADDR_W = 32;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned AXIL_ADDR_W = 12;
+  localparam int unsigned AXIL_DATA_W = 32;
 
-  localparam logic [AXI_ADDR_W-1:0] PMEM_BASE  = 32'h0002_0000;
+  localparam logic [AXI_ADDR_W-1:0] PMEM_BASE = 32'h0002_0000;
   localparam logic [AXI_ADDR_W-1:0] PMEM_LIMIT = 32'h0002_8000;
 
   // ===========================================================================
@@ -57,13 +57,13 @@ package ils_pkg;
   // register during cycle t + L + DIST_STAGES and is written to the register
   // file at the end of that cycle.
 
-  localparam int unsigned DIST_STAGES   = 2;
-  localparam int unsigned LAT_LS        = 4;
-  localparam int unsigned LAT_CMAC      = 8;
-  localparam int unsigned LAT_SFU       = 10;
+  localparam int unsigned DIST_STAGES = 2;
+  localparam int unsigned LAT_LS = 4;
+  localparam int unsigned LAT_CMAC = 8;
+  localparam int unsigned LAT_SFU = 10;
   localparam int unsigned LAT_PERM_XCHG = 4;
-  localparam int unsigned LAT_PERM_RED  = 14;
-  localparam int unsigned LAT_MAX       = 14;
+  localparam int unsigned LAT_PERM_RED = 14;
+  localparam int unsigned LAT_MAX = 14;
 
   // Cycles from issue until a store of the bundle is in its sub-bank
   localparam int unsigned SEM_POST_DELAY = 5;
@@ -113,12 +113,12 @@ package ils_pkg;
 
   // S_ALU
   typedef struct packed {
-    sop_e              op;         // [31:27]
-    logic [SREG_W-1:0] rd;         // [26:23]
-    logic [SREG_W-1:0] rs1;        // [22:19]
-    logic [SREG_W-1:0] rs2;        // [18:15]
-    logic [10:0]       zero;       // [14:4]
-    alu_func_e         func;       // [3:0]
+    sop_e              op;    // [31:27]
+    logic [SREG_W-1:0] rd;    // [26:23]
+    logic [SREG_W-1:0] rs1;   // [22:19]
+    logic [SREG_W-1:0] rs2;   // [18:15]
+    logic [10:0]       zero;  // [14:4]
+    alu_func_e         func;  // [3:0]
   } s_alu_t;
 
   // S_ADDI
@@ -126,15 +126,15 @@ package ils_pkg;
     sop_e              op;
     logic [SREG_W-1:0] rd;
     logic [SREG_W-1:0] rs1;
-    logic [3:0]        zero;       // [18:15]
-    logic [14:0]       imm;        // signed
+    logic [3:0]        zero;  // [18:15]
+    logic [14:0]       imm;   // signed
   } s_addi_t;
 
   // S_MOVI and S_MOVHI
   typedef struct packed {
     sop_e              op;
     logic [SREG_W-1:0] rd;
-    logic [6:0]        zero;       // [22:16]
+    logic [6:0]        zero;  // [22:16]
     logic [15:0]       imm;
   } s_movi_t;
 
@@ -152,20 +152,20 @@ package ils_pkg;
   // S_LOOP
   typedef struct packed {
     sop_e              op;
-    logic [PC_W-1:0]   end_pc;     // [26:16]
-    logic              count_sreg; // [15]
-    logic [9:0]        count;      // [14:5], or {6'b0, rs} when count_sreg
-    logic              ar_en;      // [4]
-    logic [AREG_W-1:0] ar;         // [3:1]
-    logic              zero;       // [0]
+    logic [PC_W-1:0]   end_pc;      // [26:16]
+    logic              count_sreg;  // [15]
+    logic [9:0]        count;       // [14:5], or {6'b0, rs} when count_sreg
+    logic              ar_en;       // [4]
+    logic [AREG_W-1:0] ar;          // [3:1]
+    logic              zero;        // [0]
   } s_loop_t;
 
   // S_SWAIT and S_SPOST
   typedef struct packed {
     sop_e                 op;
-    logic [SEM_IDX_W-1:0] sem;     // [26:25]
-    logic [16:0]          zero;    // [24:8]
-    logic [7:0]           count;   // [7:0]
+    logic [SEM_IDX_W-1:0] sem;    // [26:25]
+    logic [16:0]          zero;   // [24:8]
+    logic [7:0]           count;  // [7:0]
   } s_sem_t;
 
   // ===========================================================================
@@ -184,36 +184,36 @@ package ils_pkg;
   } lop_e;
 
   typedef enum logic [1:0] {
-    AMODE_OFFSET  = 2'd0,
-    AMODE_POSTIMM = 2'd1,
+    AMODE_OFFSET   = 2'd0,
+    AMODE_POSTIMM  = 2'd1,
     AMODE_POSTSTEP = 2'd2
   } amode_e;
 
   // L_LD64, L_LD32, L_ST64, L_ST32
   typedef struct packed {
-    lop_e              op;         // [31:27]
-    logic [VREG_W-1:0] vreg;       // [26:22] destination or store source
-    logic [AREG_W-1:0] ar;         // [21:19]
-    amode_e            mode;       // [18:17]
-    logic              lofs_en;    // [16]
-    logic              zero;       // [15]
-    logic [14:0]       imm;        // [14:0] signed
+    lop_e              op;       // [31:27]
+    logic [VREG_W-1:0] vreg;     // [26:22] destination or store source
+    logic [AREG_W-1:0] ar;       // [21:19]
+    amode_e            mode;     // [18:17]
+    logic              lofs_en;  // [16]
+    logic              zero;     // [15]
+    logic [14:0]       imm;      // [14:0] signed
   } l_mem_t;
 
   // L_VMOV, L_LOFSV, L_SPLAT
   typedef struct packed {
-    lop_e              op;         // [31:27]
-    logic [VREG_W-1:0] vd;         // [26:22], zero for L_LOFSV
-    logic [13:0]       zero;       // [21:8]
-    logic [SREG_W-1:0] rs_hi;      // [7:4] L_SPLAT upper element
-    logic [SREG_W-1:0] rs_lo;      // [3:0] L_SPLAT lower element
+    lop_e              op;     // [31:27]
+    logic [VREG_W-1:0] vd;     // [26:22], zero for L_LOFSV
+    logic [13:0]       zero;   // [21:8]
+    logic [SREG_W-1:0] rs_hi;  // [7:4] L_SPLAT upper element
+    logic [SREG_W-1:0] rs_lo;  // [3:0] L_SPLAT lower element
   } l_splat_t;
 
   typedef struct packed {
-    lop_e              op;         // [31:27]
-    logic [VREG_W-1:0] vd;         // [26:22]
-    logic [16:0]       zero;       // [21:5]
-    logic [VREG_W-1:0] vs;         // [4:0]
+    lop_e              op;    // [31:27]
+    logic [VREG_W-1:0] vd;    // [26:22]
+    logic [16:0]       zero;  // [21:5]
+    logic [VREG_W-1:0] vs;    // [4:0]
   } l_move_t;
 
   // ===========================================================================
@@ -238,19 +238,19 @@ package ils_pkg;
   } cop_e;
 
   typedef struct packed {
-    cop_e              op;         // [31:27]
-    logic              fmt;        // [26] 0 binary32, 1 packed binary16
-    logic              dst_acc;    // [25]
-    logic [VREG_W-1:0] dst;        // [24:20]
-    logic              a_acc;      // [19]
-    logic [VREG_W-1:0] a;          // [18:14]
-    logic [VREG_W-1:0] c;          // [13:9]
-    logic              acc_en;     // [8]
-    logic [ACC_W-1:0]  acc;        // [7:6]
-    logic              conj_a;     // [5]
-    logic              conj_c;     // [4]
-    logic              neg;        // [3]
-    logic [2:0]        sub;        // [2:0]
+    cop_e              op;       // [31:27]
+    logic              fmt;      // [26] 0 binary32, 1 packed binary16
+    logic              dst_acc;  // [25]
+    logic [VREG_W-1:0] dst;      // [24:20]
+    logic              a_acc;    // [19]
+    logic [VREG_W-1:0] a;        // [18:14]
+    logic [VREG_W-1:0] c;        // [13:9]
+    logic              acc_en;   // [8]
+    logic [ACC_W-1:0]  acc;      // [7:6]
+    logic              conj_a;   // [5]
+    logic              conj_c;   // [4]
+    logic              neg;      // [3]
+    logic [2:0]        sub;      // [2:0]
   } c_slot_t;
 
   // ===========================================================================
@@ -258,10 +258,10 @@ package ils_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic [SLOT_W-1:0] c1;         // [127:96]
-    logic [SLOT_W-1:0] c0;         // [95:64]
-    logic [SLOT_W-1:0] ls;         // [63:32]
-    logic [SLOT_W-1:0] sc;         // [31:0]
+    logic [SLOT_W-1:0] c1;  // [127:96]
+    logic [SLOT_W-1:0] c0;  // [95:64]
+    logic [SLOT_W-1:0] ls;  // [63:32]
+    logic [SLOT_W-1:0] sc;  // [31:0]
   } bundle_t;
 
   // ===========================================================================
@@ -269,21 +269,21 @@ package ils_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic nv;                      // invalid
-    logic dz;                      // divide by zero
-    logic of;                      // overflow
-    logic uf;                      // underflow
-    logic nx;                      // inexact
+    logic nv;  // invalid
+    logic dz;  // divide by zero
+    logic of;  // overflow
+    logic uf;  // underflow
+    logic nx;  // inexact
   } flags_t;
 
   localparam int unsigned FLAG_W = $bits(flags_t);
 
   typedef enum logic [2:0] {
-    FAULT_NONE      = 3'd0,
-    FAULT_ILLEGAL   = 3'd1,
+    FAULT_NONE       = 3'd0,
+    FAULT_ILLEGAL    = 3'd1,
     FAULT_LOOP_DEPTH = 3'd2,
-    FAULT_LOOP_NEST = 3'd3,
-    FAULT_FETCH_END = 3'd4
+    FAULT_LOOP_NEST  = 3'd3,
+    FAULT_FETCH_END  = 3'd4
   } fault_e;
 
   typedef enum logic [2:0] {
@@ -314,12 +314,12 @@ package ils_pkg;
   } advance_t;
 
   typedef struct packed {
-    logic [PC_W-1:0]              pc;
-    bundle_t                      bundle;
-    advance_t [LOOP_LEVELS-1:0]   advance;      // index 0 innermost evaluated
-    logic                         end_live;     // S_END here stops issue
-    logic                         loop_count_wait; // register-count S_LOOP
-    fault_e                       fault;        // detected ahead of issue
+    logic [PC_W-1:0]            pc;
+    bundle_t                    bundle;
+    advance_t [LOOP_LEVELS-1:0] advance;          // index 0 innermost evaluated
+    logic                       end_live;         // S_END here stops issue
+    logic                       loop_count_wait;  // register-count S_LOOP
+    fault_e                     fault;            // detected ahead of issue
   } fetch_entry_t;
 
   // Register-count loop setup answered by issue
@@ -333,10 +333,10 @@ package ils_pkg;
   // ===========================================================================
 
   typedef enum logic [1:0] {
-    FWD_RF = 2'd0,                 // register file or accumulator file
-    FWD_LS = 2'd1,                 // load-store result register
-    FWD_C0 = 2'd2,                 // compute slot 0 result register
-    FWD_C1 = 2'd3                  // compute slot 1 result register
+    FWD_RF = 2'd0,  // register file or accumulator file
+    FWD_LS = 2'd1,  // load-store result register
+    FWD_C0 = 2'd2,  // compute slot 0 result register
+    FWD_C1 = 2'd3   // compute slot 1 result register
   } fwd_e;
 
   typedef enum logic [2:0] {
@@ -350,14 +350,14 @@ package ils_pkg;
   } ls_func_e;
 
   typedef struct packed {
-    logic              valid;
-    ls_func_e          func;
-    logic [VREG_W-1:0] dst;        // loads, VMOV, SPLAT
-    logic [VREG_W-1:0] src;        // store data, VMOV and LOFSV source
-    fwd_e              src_fwd;
-    logic [ADDR_W-1:0] addr;       // before lane offset, 32-bit units
-    logic              lofs_en;
-    logic              lofs_fwd;   // lane offset from the load-store result
+    logic               valid;
+    ls_func_e           func;
+    logic [VREG_W-1:0]  dst;       // loads, VMOV, SPLAT
+    logic [VREG_W-1:0]  src;       // store data, VMOV and LOFSV source
+    fwd_e               src_fwd;
+    logic [ADDR_W-1:0]  addr;      // before lane offset, 32-bit units
+    logic               lofs_en;
+    logic               lofs_fwd;  // lane offset from the load-store result
     logic [VDATA_W-1:0] splat;
   } dist_ls_t;
 
@@ -384,29 +384,29 @@ package ils_pkg;
   } cfunc_e;
 
   typedef struct packed {
-    logic              valid;
-    cfunc_e            func;
-    logic              fmt;
-    logic              dst_acc;
-    logic [VREG_W-1:0] dst;
-    logic              a_acc;
-    logic [VREG_W-1:0] a;
-    fwd_e              a_fwd;      // FWD_RF, or the slot's own path for a_acc
-    logic [VREG_W-1:0] c;
-    fwd_e              c_fwd;
-    logic              acc_en;
-    logic [ACC_W-1:0]  acc;
-    logic              acc_fwd;    // accumulator input from the slot's result
-    logic              conj_a;
-    logic              conj_c;
-    logic              neg;
-    logic [LANE_IDX_W-1:0] sel;    // broadcast lane, butterfly k, element
+    logic                  valid;
+    cfunc_e                func;
+    logic                  fmt;
+    logic                  dst_acc;
+    logic [VREG_W-1:0]     dst;
+    logic                  a_acc;
+    logic [VREG_W-1:0]     a;
+    fwd_e                  a_fwd;    // FWD_RF, or the slot's own path for a_acc
+    logic [VREG_W-1:0]     c;
+    fwd_e                  c_fwd;
+    logic                  acc_en;
+    logic [ACC_W-1:0]      acc;
+    logic                  acc_fwd;  // accumulator input from the slot's result
+    logic                  conj_a;
+    logic                  conj_c;
+    logic                  neg;
+    logic [LANE_IDX_W-1:0] sel;      // broadcast lane, butterfly k, element
   } dist_cop_t;
 
   typedef struct packed {
-    dist_ls_t              ls;
-    dist_lofs_t            lofs;
-    dist_cop_t [1:0]       cop;
+    dist_ls_t        ls;
+    dist_lofs_t      lofs;
+    dist_cop_t [1:0] cop;
   } dist_t;
 
   // ===========================================================================
@@ -440,7 +440,7 @@ package ils_pkg;
   typedef struct packed {
     sfu_func_e func;
     logic      fmt;
-    logic      elem;               // Q15 element for SFU_Q2F32
+    logic      elem;  // Q15 element for SFU_Q2F32
   } sfu_ctrl_t;
 
   typedef enum logic [1:0] {
@@ -461,9 +461,9 @@ package ils_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic                   valid;
-    logic [SEM_IDX_W-1:0]   sem;
-    logic [7:0]             count;
+    logic                 valid;
+    logic [SEM_IDX_W-1:0] sem;
+    logic [7:0]           count;
   } sem_update_t;
 
   // ===========================================================================

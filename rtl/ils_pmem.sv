@@ -5,28 +5,28 @@
 module ils_pmem
   import ils_pkg::*;
 #(
-    parameter  int unsigned AXI_DATA_W   = 512,
-    localparam int unsigned BEAT_BUNDLES = AXI_DATA_W / BUNDLE_W
+  parameter  int unsigned AXI_DATA_W   = 512,
+  localparam int unsigned BEAT_BUNDLES = AXI_DATA_W / BUNDLE_W
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // fetch port
-    input  logic               fetch_pmem_req_f1,
-    input  logic    [PC_W-1:0] fetch_pmem_addr_f1,
-    output bundle_t            pmem_fetch_bundle_f2,
+  // fetch port
+  input  logic               fetch_pmem_req_f1,
+  input  logic    [PC_W-1:0] fetch_pmem_addr_f1,
+  output bundle_t            pmem_fetch_bundle_f2,
 
-    // host port
-    input  logic                    debug_host_pmem_en,
-    input  logic                    slave_pmem_req,
-    input  logic                    slave_pmem_we,
-    // A beat address is aligned, so its low bits are zero on wide beats.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [        PC_W-1:0] slave_pmem_addr,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [BEAT_BUNDLES-1:0] slave_pmem_bundle_en,
-    input  logic [  AXI_DATA_W-1:0] slave_pmem_wdata,
-    output logic [  AXI_DATA_W-1:0] pmem_slave_rdata
+  // host port
+  input  logic                    debug_host_pmem_en,
+  input  logic                    slave_pmem_req,
+  input  logic                    slave_pmem_we,
+  // A beat address is aligned, so its low bits are zero on wide beats.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic [        PC_W-1:0] slave_pmem_addr,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic [BEAT_BUNDLES-1:0] slave_pmem_bundle_en,
+  input  logic [  AXI_DATA_W-1:0] slave_pmem_wdata,
+  output logic [  AXI_DATA_W-1:0] pmem_slave_rdata
 );
 
   localparam int unsigned BEAT_W = $clog2(BEAT_BUNDLES);
@@ -92,17 +92,17 @@ module ils_pmem
     assign bank_addr[bank] = host_act ? host_row : fetch_row_f1;
 
     ils_ram_sp #(
-        .DEPTH    (PMEM_ROWS),
-        .WIDTH    (BUNDLE_W),
-        .USE_MACRO(1'b1)
+      .DEPTH    (PMEM_ROWS),
+      .WIDTH    (BUNDLE_W),
+      .USE_MACRO(1'b1)
     ) u_bank (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .en   (bank_en[bank]),
-        .we   (bank_we[bank]),
-        .addr (bank_addr[bank]),
-        .wdata(slave_pmem_wdata[SLOT*BUNDLE_W+:BUNDLE_W]),
-        .rdata(bank_rdata[bank])
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (bank_en[bank]),
+      .we   (bank_we[bank]),
+      .addr (bank_addr[bank]),
+      .wdata(slave_pmem_wdata[SLOT*BUNDLE_W+:BUNDLE_W]),
+      .rdata(bank_rdata[bank])
     );
   end
 

@@ -3,21 +3,21 @@
 // =============================================================================
 
 module ils_ram_sp #(
-  parameter int unsigned DEPTH     = 256,
-  parameter int unsigned WIDTH     = 32,
-  parameter bit          USE_MACRO = 1'b0,
-  localparam int unsigned ADDR_W   = $clog2(DEPTH)
+  parameter  int unsigned DEPTH     = 256,
+  parameter  int unsigned WIDTH     = 32,
+  parameter  bit          USE_MACRO = 1'b0,
+  localparam int unsigned ADDR_W    = $clog2(DEPTH)
 ) (
   input  logic              clk,
   input  logic              rst_n,
   input  logic              en,
   input  logic              we,
   input  logic [ADDR_W-1:0] addr,
-  input  logic [WIDTH-1:0]  wdata,
-  output logic [WIDTH-1:0]  rdata
+  input  logic [ WIDTH-1:0] wdata,
+  output logic [ WIDTH-1:0] rdata
 );
 
-  localparam bit MACRO_256X32  = (DEPTH == 256) && (WIDTH == 32);
+  localparam bit MACRO_256X32 = (DEPTH == 256) && (WIDTH == 32);
   localparam bit MACRO_256X128 = (DEPTH == 256) && (WIDTH == 128);
 
   if (USE_MACRO && !MACRO_256X32 && !MACRO_256X128) begin : g_no_macro
@@ -32,24 +32,24 @@ module ils_ram_sp #(
 
   if (USE_MACRO && MACRO_256X32) begin : g_256x32
     fakeram7_256x32 u_macro (
-      .clk     (clk),
-      .ce_in   (en),
-      .we_in   (we),
-      .addr_in (addr),
-      .wd_in   (wdata),
-      .rd_out  (rdata)
+      .clk    (clk),
+      .ce_in  (en),
+      .we_in  (we),
+      .addr_in(addr),
+      .wd_in  (wdata),
+      .rd_out (rdata)
     );
   end else if (USE_MACRO && MACRO_256X128) begin : g_256x128
     fakeram_256x128 u_macro (
-      .clk     (clk),
-      .ce_in   (en),
-      .we_in   (we),
-      .addr_in (addr),
-      .wd_in   (wdata),
-      .rd_out  (rdata)
+      .clk    (clk),
+      .ce_in  (en),
+      .we_in  (we),
+      .addr_in(addr),
+      .wd_in  (wdata),
+      .rd_out (rdata)
     );
   end else begin : g_flops
-    logic [WIDTH-1:0] mem_q [DEPTH];
+    logic [WIDTH-1:0] mem_q[DEPTH];
 
     always_ff @(posedge clk) begin
       if (en && we) begin
@@ -63,7 +63,7 @@ module ils_ram_sp #(
 
 `else
 
-  logic [WIDTH-1:0] mem_q [DEPTH];
+  logic [WIDTH-1:0] mem_q[DEPTH];
 
   function automatic logic [WIDTH-1:0] random_word();
     logic [WIDTH-1:0] word;

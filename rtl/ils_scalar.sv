@@ -6,35 +6,35 @@ module ils_scalar
   import ils_pkg::*;
   import ils_issue_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         issue_scalar_clear_i,
-    input  logic                         issue_scalar_fire_i,
-    input  sc_alu_dec_t                  issue_scalar_op_i,
-    input  logic        [    SREG_W-1:0] issue_scalar_splat_hi_i,
-    input  logic        [    SREG_W-1:0] issue_scalar_splat_lo_i,
-    input  logic        [    SREG_W-1:0] issue_scalar_lane_reg_i,
-    output logic        [   VDATA_W-1:0] scalar_issue_splat_i,
-    output logic        [LANE_IDX_W-1:0] scalar_issue_lane_i,
-    output logic        [    ADDR_W-1:0] scalar_issue_value_i
+  input  logic                         clk,
+  input  logic                         rst_n,
+  input  logic                         issue_scalar_clear_i,
+  input  logic                         issue_scalar_fire_i,
+  input  sc_alu_dec_t                  issue_scalar_op_i,
+  input  logic        [    SREG_W-1:0] issue_scalar_splat_hi_i,
+  input  logic        [    SREG_W-1:0] issue_scalar_splat_lo_i,
+  input  logic        [    SREG_W-1:0] issue_scalar_lane_reg_i,
+  output logic        [   VDATA_W-1:0] scalar_issue_splat_i,
+  output logic        [LANE_IDX_W-1:0] scalar_issue_lane_i,
+  output logic        [    ADDR_W-1:0] scalar_issue_value_i
 );
 
   localparam int unsigned SHIFT_W = 5;
 
-  logic [SREG_N-1:0][SDATA_W-1:0] sreg_q;
+  logic [ SREG_N-1:0][SDATA_W-1:0] sreg_q;
 
   // ===========================================================================
   // Read ports
   // ===========================================================================
 
-  logic [SDATA_W-1:0] operand_a;
-  logic [SDATA_W-1:0] operand_b;
+  logic [SDATA_W-1:0]              operand_a;
+  logic [SDATA_W-1:0]              operand_b;
 
-  assign operand_a = sreg_q[issue_scalar_op_i.rs1];
-  assign operand_b = sreg_q[issue_scalar_op_i.rs2];
+  assign operand_a            = sreg_q[issue_scalar_op_i.rs1];
+  assign operand_b            = sreg_q[issue_scalar_op_i.rs2];
 
   assign scalar_issue_splat_i = {sreg_q[issue_scalar_splat_hi_i], sreg_q[issue_scalar_splat_lo_i]};
-  assign scalar_issue_lane_i = sreg_q[issue_scalar_lane_reg_i][LANE_IDX_W-1:0];
+  assign scalar_issue_lane_i  = sreg_q[issue_scalar_lane_reg_i][LANE_IDX_W-1:0];
   assign scalar_issue_value_i = operand_b[ADDR_W-1:0];
 
   // ===========================================================================

@@ -6,22 +6,22 @@ module ils_scoreboard
   import ils_pkg::*;
   import ils_issue_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      issue_sb_clear_i,
-    input  logic                      issue_sb_fire_i,
-    input  hazard_dec_t               issue_sb_hazard_i,
-    input  logic                      issue_sb_src_read_i,
-    input  logic         [VREG_W-1:0] issue_sb_src_i,
-    input  operand_dec_t [       1:0] issue_sb_operand_i,
-    output logic                      sb_issue_operand_stall_i,
-    output logic                      sb_issue_order_stall_i,
-    output fwd_e                      sb_issue_src_fwd_i,
-    output logic                      sb_issue_lofs_fwd_i,
-    output fwd_e         [       1:0] sb_issue_a_fwd_i,
-    output fwd_e         [       1:0] sb_issue_c_fwd_i,
-    output logic         [       1:0] sb_issue_acc_fwd_i,
-    output logic                      sb_issue_busy
+  input  logic                      clk,
+  input  logic                      rst_n,
+  input  logic                      issue_sb_clear_i,
+  input  logic                      issue_sb_fire_i,
+  input  hazard_dec_t               issue_sb_hazard_i,
+  input  logic                      issue_sb_src_read_i,
+  input  logic         [VREG_W-1:0] issue_sb_src_i,
+  input  operand_dec_t [       1:0] issue_sb_operand_i,
+  output logic                      sb_issue_operand_stall_i,
+  output logic                      sb_issue_order_stall_i,
+  output fwd_e                      sb_issue_src_fwd_i,
+  output logic                      sb_issue_lofs_fwd_i,
+  output fwd_e         [       1:0] sb_issue_a_fwd_i,
+  output fwd_e         [       1:0] sb_issue_c_fwd_i,
+  output logic         [       1:0] sb_issue_acc_fwd_i,
+  output logic                      sb_issue_busy
 );
 
   // Every register keeps a thermometer of the cycles until its newest write
@@ -175,10 +175,10 @@ module ils_scoreboard
 
       for (int unsigned acc = 0; acc < ACC_N; acc++) begin
         acc_land_q[0][acc] <= land_next(
-            acc_land_q[0][acc], issue_sb_fire_i && hazard.acc_write[0][acc], CMAC_PENDING
+          acc_land_q[0][acc], issue_sb_fire_i && hazard.acc_write[0][acc], CMAC_PENDING
         );
         acc_land_q[1][acc] <= land_next(
-            acc_land_q[1][acc], issue_sb_fire_i && hazard.acc_write[1][acc], hazard.c1_pending
+          acc_land_q[1][acc], issue_sb_fire_i && hazard.acc_write[1][acc], hazard.c1_pending
         );
       end
 

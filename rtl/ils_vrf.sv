@@ -9,11 +9,11 @@ module ils_vrf
   parameter int unsigned WRITE_PORTS = 3
 ) (
   input  logic                                clk,
-  input  logic [READ_PORTS-1:0][VREG_W-1:0]   lane_vrf_raddr_r,
-  input  fwd_e [READ_PORTS-1:0]               lane_vrf_rfwd_r,
-  output logic [READ_PORTS-1:0][VDATA_W-1:0]  vrf_lane_rdata_r,
+  input  logic [ READ_PORTS-1:0][ VREG_W-1:0] lane_vrf_raddr_r,
+  input  fwd_e [ READ_PORTS-1:0]              lane_vrf_rfwd_r,
+  output logic [ READ_PORTS-1:0][VDATA_W-1:0] vrf_lane_rdata_r,
   input  logic [WRITE_PORTS-1:0]              lane_vrf_we_w,
-  input  logic [WRITE_PORTS-1:0][VREG_W-1:0]  lane_vrf_waddr_w,
+  input  logic [WRITE_PORTS-1:0][ VREG_W-1:0] lane_vrf_waddr_w,
   input  logic [WRITE_PORTS-1:0][VDATA_W-1:0] lane_vrf_wdata_w
 );
 
@@ -36,7 +36,7 @@ module ils_vrf
   // a plain AND-OR.
   for (genvar index = 0; index < VREG_N; index++) begin : g_reg
     logic [WRITE_PORTS-1:0] write_hit;
-    logic [VDATA_W-1:0]     write_data;
+    logic [    VDATA_W-1:0] write_data;
 
     always_comb begin
       write_data = '0;

@@ -23,8 +23,10 @@ module ils_vrf_checker
       assert property (@(posedge clk) disable iff (!rst_n)
         !(lane_vrf_we_w[first] && lane_vrf_we_w[second]
           && lane_vrf_waddr_w[first] == lane_vrf_waddr_w[second]))
-      else $error("ils_vrf: ports %0d and %0d both write v%0d", first, second,
-                  lane_vrf_waddr_w[first]);
+      else
+        $error(
+          "ils_vrf: ports %0d and %0d both write v%0d", first, second, lane_vrf_waddr_w[first]
+        );
     end
   end
 
@@ -32,10 +34,10 @@ endmodule
 
 // The lane provides the reset, which the register file itself does not have.
 bind ils_lane ils_vrf_checker #(
-  .WRITE_PORTS (WRITE_PORTS)
+  .WRITE_PORTS(WRITE_PORTS)
 ) u_vrf_checker (
-  .clk              (clk),
-  .rst_n            (rst_n),
-  .lane_vrf_we_w    (lane_vrf_we_w),
-  .lane_vrf_waddr_w (lane_vrf_waddr_w)
+  .clk             (clk),
+  .rst_n           (rst_n),
+  .lane_vrf_we_w   (lane_vrf_we_w),
+  .lane_vrf_waddr_w(lane_vrf_waddr_w)
 );
