@@ -5,11 +5,11 @@ Ilsan-VDSP Design Review
 1 Findings
 ==========
 
-The plan was reviewed twice before the RTL was written, by reviewers who had
-only the requirements and the plan. Each finding below gives the failing
-case, its severity, the fix taken into the specification and the test or run
-that covers it. A test named here exists in the repository unless the entry
-says otherwise.
+The architecture was reviewed twice before the RTL was written, each time
+from the requirements and the architecture alone, by working concrete cases
+through it. Each finding below gives the failing case, its severity, the fix
+taken into the specification and the test or run that covers it. A test
+named here exists in the repository unless the entry says otherwise.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -86,7 +86,7 @@ says otherwise.
      - A fault is a tag on its bundle, taken only when that bundle would issue, and dropped if an older program end stops first.
      - ``test-top-small`` stalled_end, end_last
    * - 14
-     - A reset during a write can corrupt an unrelated memory word, while the plan implied that memory was retained.
+     - A reset during a write can corrupt an unrelated memory word, while the architecture implied that memory was retained.
      - medium
      - Any reset leaves data and program memory undefined and the host must reload them. Simulation memory models scramble their contents on reset.
      - ``test-top-small`` reset_traffic (reloads memory before the next start)

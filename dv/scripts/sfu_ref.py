@@ -637,7 +637,7 @@ SPECIAL_CASES = (
 
 
 def special_checks():
-    """Model results for special inputs against values worked out by hand."""
+    """Model results for special inputs against a table of IEEE results."""
     lines = []
     for func, half, value, result, flags in SPECIAL_CASES:
         out, got = rcp_rsq(np.array([value], dtype=I64), half, func == RSQ)
