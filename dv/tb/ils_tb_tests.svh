@@ -532,6 +532,275 @@ class ils_test_f16_overflow extends ils_tb_directed;
 endclass
 
 // ===========================================================================
+// Permute
+// ===========================================================================
+
+// broadcast, butterfly and reduction, with slot 1 result-path and
+// write-after-write stalls against the multiply and special-function units
+class ils_test_permute extends ils_tb_directed;
+  localparam int unsigned RED_F32_CASES = 6;
+  localparam int unsigned RED_F16_CASES = 4;
+
+  int unsigned red_base;
+
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+    red_base = input_base + 32;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Data
+  // ---------------------------------------------------------------------------
+
+  function bit [31:0] special_f32();
+    bit [31:0] table32[12];
+    table32 = '{32'h0000_0000, 32'h8000_0000, 32'h7F80_0000, 32'hFF80_0000, 32'h7FC0_0001,
+                32'hFFC0_0000, 32'h7F80_0001, 32'h3F80_0000, 32'hBF80_0000, 32'h7F7F_FFFF,
+                32'h8000_0001, 32'h0080_0000};
+    return table32[rng.below(12)];
+  endfunction
+
+  function bit [15:0] special_f16();
+    bit [15:0] table16[11];
+    table16 = '{16'h0000, 16'h8000, 16'h7C00, 16'hFC00, 16'h7E01, 16'hFE00, 16'h7C01, 16'h3C00,
+                16'hBC00, 16'h7BFF, 16'h8001};
+    return table16[rng.below(11)];
+  endfunction
+
+  // one component of register case number index in every lane
+  function void put_f32(int unsigned index, int unsigned lane, bit imag, bit [31:0] value);
+    env.dmem_image[lane][red_base+2*index+imag] = value;
+  endfunction
+
+  function void put_f16(int unsigned index, int unsigned lane, int unsigned element, bit imag,
+                        bit [15:0] value);
+    int unsigned addr32;
+    addr32 = red_base + 2 * index + element;
+    if (imag) env.dmem_image[lane][addr32][31:16] = value;
+    else env.dmem_image[lane][addr32][15:0] = value;
+  endfunction
+
+  function bit [15:0] get_f16(int unsigned index, int unsigned lane, int unsigned element,
+                              bit imag);
+    bit [31:0] word;
+    word = env.dmem_image[lane][red_base+2*index+element];
+    return imag ? word[31:16] : word[15:0];
+  endfunction
+
+  function void fill_reductions();
+    int unsigned half;
+    int unsigned last;
+    int unsigned index;
+    half = TB_LANES / 2;
+    last = TB_LANES - 1;
+    fill_f32(red_base, 2 * RED_F32_CASES);
+    fill_f16(red_base + 2 * RED_F32_CASES, 2 * RED_F16_CASES);
+
+    // binary32 opposite infinities, at the first level and at the top
+    put_f32(0, 0, 1'b0, 32'h7F80_0000);
+    put_f32(0, 1, 1'b0, 32'hFF80_0000);
+    put_f32(0, 0, 1'b1, 32'hFF80_0000);
+    put_f32(0, half, 1'b1, 32'h7F80_0000);
+
+    // quiet NaN beside an infinity, signaling NaN
+    put_f32(1, 0, 1'b0, 32'hFF80_0000);
+    put_f32(1, 1, 1'b0, 32'h7FC0_0001);
+    put_f32(1, last, 1'b1, 32'h7FA0_0000);
+
+    // upper half cancels the lower half, negative zeros
+    for (int unsigned lane = 0; lane < TB_LANES; lane++) begin
+      if (lane >= half)
+        put_f32(2, lane, 1'b0, env.dmem_image[lane-half][red_base+4] ^ 32'h8000_0000);
+      put_f32(2, lane, 1'b1, 32'h8000_0000);
+    end
+
+    // subnormals, and a normal minus a subnormal
+    for (int unsigned lane = 0; lane < TB_LANES; lane++) begin
+      put_f32(3, lane, 1'b0, {1'(rng.below(2)), 8'd0, 23'(rng.next32())});
+      put_f32(3, lane, 1'b1, 32'h8000_0000);
+    end
+    put_f32(3, 0, 1'b1, 32'h0080_0000);
+    put_f32(3, 1, 1'b1, 32'h8000_0001);
+
+    // overflow of both signs
+    for (int unsigned lane = 0; lane < TB_LANES; lane++) put_f32(4, lane, 1'b0, 32'h7F7F_FFFF);
+    put_f32(4, 0, 1'b1, 32'hFF7F_FFFF);
+    put_f32(4, 1, 1'b1, 32'hFF00_0000);
+
+    for (int unsigned lane = 0; lane < TB_LANES; lane++) begin
+      put_f32(5, lane, 1'b0, special_f32());
+      put_f32(5, lane, 1'b1, special_f32());
+    end
+
+    // binary16 infinities and NaNs
+    index = RED_F32_CASES;
+    put_f16(index, 0, 0, 1'b0, 16'h7C00);
+    put_f16(index, 1, 0, 1'b0, 16'hFC00);
+    put_f16(index, 0, 0, 1'b1, 16'hFC00);
+    put_f16(index, half, 0, 1'b1, 16'h7C00);
+    put_f16(index, last, 1, 1'b0, 16'h7E01);
+    put_f16(index, 1, 1, 1'b1, 16'h7C01);
+
+    // binary16 cancellation, negative zeros and subnormals
+    index = RED_F32_CASES + 1;
+    for (int unsigned lane = 0; lane < TB_LANES; lane++) begin
+      if (lane >= half)
+        put_f16(index, lane, 0, 1'b0, get_f16(index, lane - half, 0, 1'b0) ^ 16'h8000);
+      put_f16(index, lane, 0, 1'b1, 16'h8000);
+      put_f16(index, lane, 1, 1'b0, {1'(rng.below(2)), 5'd0, 10'(rng.next32())});
+      put_f16(index, lane, 1, 1'b1, 16'h8000);
+    end
+    put_f16(index, 0, 1, 1'b1, 16'h0400);
+    put_f16(index, 1, 1, 1'b1, 16'h8001);
+
+    // binary16 overflow of both signs
+    index = RED_F32_CASES + 2;
+    for (int unsigned lane = 0; lane < TB_LANES; lane++) begin
+      put_f16(index, lane, 0, 1'b0, 16'h7BFF);
+      put_f16(index, lane, 1, 1'b0, 16'h7800);
+    end
+    put_f16(index, 0, 0, 1'b1, 16'hFBFF);
+    put_f16(index, 1, 0, 1'b1, 16'hF800);
+
+    index = RED_F32_CASES + 3;
+    for (int unsigned lane = 0; lane < TB_LANES; lane++)
+      for (int unsigned element = 0; element < 2; element++) begin
+        put_f16(index, lane, element, 1'b0, special_f16());
+        put_f16(index, lane, element, 1'b1, special_f16());
+      end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Code
+  // ---------------------------------------------------------------------------
+
+  // a compute slot 1 operation of the given latency
+  function bit [31:0] slot1_op(int unsigned latency, int unsigned dst, int unsigned a,
+                               int unsigned variant);
+    case (latency)
+      LAT_PERM_XCHG:
+      return variant[0] ? asm::cop(C_BFLY, dst, a, .sub(variant % $clog2(TB_LANES))) :
+          asm::cop(C_BCAST, dst, a, variant % 16);
+      LAT_CMAC:
+      return variant[0] ? asm::cop(C_MAC, dst, a, 5) : mul(dst, a, 3);
+      LAT_SFU: return asm::cop(C_RCP, dst, a);
+      default: return asm::cop(C_RED, dst, a, .fmt(variant[0]));
+    endcase
+  endfunction
+
+  // A longer slot 1 operation, then after gap bundles a shorter one. Slot 0
+  // multiplies in between to show that its own result path is separate.
+  function void emit_pair(int unsigned first, int unsigned second, int unsigned gap,
+                          int unsigned variant);
+    void'(code.emit(.c1(slot1_op(first, 28, variant % 4, variant))));
+    for (int unsigned i = 1; i < gap; i++)
+    void'(code.emit(.c0(i[0] ? mul(27, 1, 2) : asm::cop(C_MAC, 27, 0, 5))));
+    void'(code.emit(.c0(mul(26, 2, 0)), .c1(slot1_op(second, 29, (variant + 1) % 4, variant + 1))));
+  endfunction
+
+  virtual task body();
+    int unsigned lane_bits;
+    int unsigned latency[4];
+    int unsigned variant;
+    int unsigned gap;
+    lane_bits = $clog2(TB_LANES);
+    latency   = '{LAT_PERM_RED, LAT_SFU, LAT_CMAC, LAT_PERM_XCHG};
+
+    env.randomize_dmem_image();
+    fill_f32(input_base, 8);
+    fill_reductions();
+    emit_load_inputs(4, 0, 1'b0);
+    emit_load_inputs(RED_F32_CASES + RED_F16_CASES, 16, 1'b0);
+    emit_output_pointer();
+
+    // lane selectors, wider than four bits on purpose
+    void'(code.emit(asm::movi(1, 0)));
+    void'(code.emit(asm::movi(2, 3)));
+    void'(code.emit(asm::movi(3, 6)));
+    void'(code.emit(asm::movi(4, 15)));
+    void'(code.emit(asm::movi(5, -1)));
+    void'(code.emit(asm::movi(6, 'h12A)));
+    void'(code.emit(asm::movi(7, -7)));
+    void'(code.emit(asm::movhi(8, 16'h4000)));
+    void'(code.emit(asm::movhi(9, 16'hBF00)));
+    void'(code.emit(.ls(asm::splat(5, 9, 8))));
+    code.nops(LAT_LS);
+
+    // broadcast from an immediate lane
+    for (int unsigned lane = 0; lane < 16; lane++)
+    void'(code.emit(.c0(lane % 4 == 0 ? mul(26, 2, 3) : 32'h0),
+                    .c1(asm::cop(C_BCAST, 8 + lane % 8, lane % 2, lane))));
+
+    // broadcast from a scalar lane
+    for (int unsigned rs = 1; rs < 8; rs++)
+    void'(code.emit(.c1(asm::cop(C_BCAST, 8 + rs, rs[0] ? 2 : 5, rs, .sub(1)))));
+
+    // broadcast of a slot 1 accumulator
+    void'(code.emit(.c1(asm::cop(C_MUL, 0, 0, 5, .dst_acc(1'b1)))));
+    void'(code.emit(.c1(asm::cop(C_BCAST, 15, 0, TB_LANES - 1, .a_acc(1'b1)))));
+    void'(code.emit(.c1(asm::cop(C_MAC, 14, 1, 2, .acc_en(1'b1), .acc(0)))));
+
+    // butterflies, then a chain through forwarding
+    for (int unsigned k = 0; k < lane_bits; k++)
+    void'(code.emit(.c1(asm::cop(C_BFLY, 8 + k, 3, .sub(k)))));
+    void'(code.emit(.c1(asm::cop(C_BFLY, 12, 8, .sub(lane_bits - 1)))));
+    void'(code.emit(.c1(asm::cop(C_BCAST, 13, 12, 1))));
+    void'(code.emit(.c1(asm::cop(C_BFLY, 11, 13, .sub(0)))));
+
+    // reductions back to back, then a broadcast of the first
+    for (int unsigned i = 0; i < RED_F32_CASES + RED_F16_CASES; i++)
+    void'(code.emit(.c0(i[0] ? asm::cop(C_MAC, 27, 2, 3) : 32'h0),
+                    .c1(asm::cop(C_RED, 16 + i, 16 + i, .fmt(i >= RED_F32_CASES)))));
+    void'(code.emit(.c1(asm::cop(C_BCAST, 10, 16, 0))));
+
+    // Slot 1 results of different latencies one cycle either side of a
+    // shared landing cycle, then the shorter operation first.
+    variant = 0;
+    for (int unsigned i = 0; i < 4; i++)
+      for (int unsigned j = i + 1; j < 4; j++) begin
+        for (int unsigned offset = 0; offset < 3; offset++) begin
+          gap = latency[i] - latency[j] + offset - 1;
+          if (gap == 0) continue;
+          emit_pair(latency[i], latency[j], gap, variant);
+          variant++;
+        end
+        emit_pair(latency[j], latency[i], 1, variant);
+        variant++;
+      end
+
+    // one register written by different latencies in consecutive bundles
+    void'(code.emit(.c1(asm::cop(C_RED, 30, 0))));
+    void'(code.emit(.c0(mul(30, 1, 2))));
+    void'(code.emit(.c1(asm::cop(C_RCP, 31, 1))));
+    void'(code.emit(.c1(asm::cop(C_BCAST, 31, 2, 1))));
+    void'(code.emit(.c0(asm::cop(C_MAC, 30, 0, 3))));
+    void'(code.emit(.c1(asm::cop(C_BFLY, 30, 3, .sub(0)))));
+    void'(code.emit(.c1(asm::cop(C_BFLY, 31, 0, .sub(lane_bits - 1)))));
+    void'(code.emit(.c0(mul(31, 2, 3))));
+    void'(code.emit(.c1(asm::cop(C_RED, 31, 1))));
+    void'(code.emit(.ls(asm::mem(L_LD64, 31, 7, AMODE_OFFSET, 0))));
+    void'(code.emit(.c1(mul(30, 0, 1))));
+    void'(code.emit(.c1(asm::cop(C_RCP, 30, 2))));
+    void'(code.emit(.c1(asm::cop(C_BCAST, 30, 3, 2))));
+    void'(code.emit(.c0(asm::cop(C_MAC, 30, 1, 1))));
+    void'(code.emit(.c1(asm::cop(C_RED, 31, 2, .fmt(1'b1)))));
+    void'(code.emit(.c1(asm::cop(C_RCP, 31, 3))));
+    void'(code.emit(.c1(asm::cop(C_MAC, 31, 0, 1))));
+    void'(code.emit(.c1(asm::cop(C_BCAST, 30, 1, 3))));
+    void'(code.emit(.c1(asm::cop(C_RED, 30, 2))));
+    void'(code.emit(.c1(asm::cop(C_BFLY, 30, 0, .sub(0)))));
+    void'(code.emit(.c1(asm::cop(C_RED, 29, 0))));
+    void'(code.emit(.c1(asm::cop(C_BCAST, 28, 29, TB_LANES - 1))));
+
+    // results
+    for (int unsigned vs = 8; vs < 32; vs++) void'(code.emit(.ls(store_next(vs))));
+    void'(code.emit(asm::end_op()));
+    execute();
+    env.check_dmem(model);
+  endtask
+endclass
+
+// ===========================================================================
 // Program end and faults
 // ===========================================================================
 
@@ -1573,6 +1842,7 @@ function automatic ils_tb_test create_test(string name, bit [63:0] seed, ils_tb_
     `ILS_TB_CASE("lane_offset", ils_test_lane_offset)
     `ILS_TB_CASE("fp_specials", ils_test_fp_specials)
     `ILS_TB_CASE("f16_overflow", ils_test_f16_overflow)
+    `ILS_TB_CASE("permute", ils_test_permute)
     `ILS_TB_CASE("stalled_end", ils_test_stalled_end)
     `ILS_TB_CASE("end_last", ils_test_end_last)
     `ILS_TB_CASE("faults", ils_test_faults)

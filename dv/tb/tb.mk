@@ -47,8 +47,8 @@ TB_VFLAGS := \
 
 TB_DIRECTED := \
   smoke selfcheck loop_counts loop_end_last fetch_end loop_stall loop_pointer nested_loops \
-  register_count zero_inner modulo lane_offset fp_specials f16_overflow stalled_end end_last \
-  faults halt_step halt_abort breakpoint start_ignored semaphore_host axi_contention \
+  register_count zero_inner modulo lane_offset fp_specials f16_overflow permute stalled_end \
+  end_last faults halt_step halt_abort breakpoint start_ignored semaphore_host axi_contention \
   rready_low axi_strobes pmem_strobes axi_decerr pmem_running reset_traffic
 
 # The kernel run is the longest, so it goes first.
@@ -63,7 +63,7 @@ TB_TESTS_small := \
 TB_TESTS_large := \
   kernel:1 \
   smoke:1 selfcheck:1 nested_loops:1 register_count:1 faults:1 halt_abort:1 axi_contention:1 \
-  rready_low:1 axi_strobes:1 axi_decerr:1 reset_traffic:1 \
+  rready_low:1 axi_strobes:1 axi_decerr:1 reset_traffic:1 permute:1 \
   $(addprefix random:,1 2 3 4) \
   random_quiet:101
 
