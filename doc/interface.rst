@@ -229,6 +229,12 @@ sub-banks, which is ``SEM_POST_DELAY`` (5) cycles after it issues. A count of
 zero has no effect. A core update that would take a semaphore above 0xFFFF
 saturates it at 0xFFFF and sets the semaphore error bit in ``STATUS``.
 
+Core updates of one semaphore take effect in program order. A ``SWAIT``
+therefore also stalls while an earlier ``SPOST`` to the same semaphore has not
+yet taken effect, even when the count is already available. A program that
+posts and waits on one semaphore sees the same values, saturation included,
+as if every post took effect when its bundle issued.
+
 ``END`` stops issue when its bundle issues, unless a loop branches back at
 that bundle, in which case it has no effect on that pass. After it the core
 waits for every operation in flight to complete and enters DONE.
@@ -606,7 +612,9 @@ write with more than one command bit set.
 ``STATUS`` reads RUNNING from a START, RESUME or STEP until the core has
 stopped and every operation in flight has completed. A breakpoint halts
 before the bundle at the breakpoint address issues, and the first bundle
-issued after a RESUME or STEP never triggers it. Program end and faults take
+issued after a RESUME or STEP never triggers it. Only a bundle read from
+program memory can trigger a breakpoint, so a fetch past the last address
+never matches it and reports its fault. Program end and faults take
 priority over halt, step and breakpoint. Once an ``END`` bundle has issued or
 a fault has been taken, no further bundle issues, a pending halt or step is
 dropped and the state becomes DONE or FAULTED. A step onto an ``END`` bundle
@@ -670,9 +678,11 @@ memory, so a waiting beat is granted within 16 cycles.
 12 Register map
 ===============
 
-The AXI4-Lite registers are 32 bits wide at the offsets below. Writes use
-the whole register and ignore ``wstrb``, and address bits [1:0] are ignored.
-A write to a read-only register answers OKAY and changes nothing, and a
+The AXI4-Lite registers are 32 bits wide at the offsets below, and address
+bits [1:0] are ignored. A write must set all four bits of ``wstrb``. A write
+with any other strobe answers SLVERR and changes nothing, whatever the
+register, so a command, a semaphore update or a W1C clear never acts on part
+of a word. A write to a read-only register answers OKAY and changes nothing, and a
 write-only register reads as zero. An access to an offset not listed answers
 SLVERR, and such a read returns zero. Unused bits read as zero.
 
@@ -704,6 +714,8 @@ SLVERR, and such a read returns zero. Unused bits read as zero.
    0x128            STALL_MEMORY    RO      Cycles withheld for an AXI4 beat
    0x130            STALL_SEMAPHORE RO      Cycles waiting on a semaphore
    0x138            COMPUTE_OPS     RO      Compute-slot operations issued
+   0x140            READ_BEATS      RO      AXI4 read beats sent (RVALID and RREADY)
+   0x148            WRITE_BEATS     RO      AXI4 write beats accepted (WVALID and WREADY)
    ================ =============== ======= ================================================================
 
 STATE reads 0 IDLE, 1 RUNNING, 2 HALTED, 3 DONE and 4 FAULTED. The interrupt
@@ -714,7 +726,9 @@ to FAULTED.
 Counters clear at START and count while the state is RUNNING, including the
 cycles in which the core drains after an ``END``. FAULT clears at START. CYCLES counts
 cycles, BUNDLES bundles issued and COMPUTE_OPS the compute-slot operations
-issued (zero, one or two per bundle). In a cycle in which no bundle issues
+issued (zero, one or two per bundle). READ_BEATS and WRITE_BEATS count the
+handshakes of the AXI4 R and W channels, so READ_BEATS divided by CYCLES is
+the read-channel utilization of a run. In a cycle in which no bundle issues
 before the program has ended, exactly one stall counter counts, the first
 that applies in the order EMPTY, OPERAND, ORDER, MEMORY, SEMAPHORE. Counters
 are read from the registers loaded by the last SNAPSHOT write, so a 64-bit
@@ -749,6 +763,9 @@ is given below.
                                                               written, later beats answer SLVERR
    Flag or IRQ_STATUS clear in the cycle a new bit is set     The bit stays set
    SNAPSHOT while RUNNING                                     All counters captured in one cycle
+   ``SWAIT`` after an ``SPOST`` to one semaphore, in flight   The wait stalls until the post has taken effect
+   Breakpoint at the address of a fetch past the end          Never triggers, the fault is reported
+   AXI4-Lite write with a partial ``wstrb``                   SLVERR, nothing changes
    Two slots naming one destination                           Illegal bundle
    ``SETA`` and a use of the same address register            Illegal bundle
    ``LOFS`` and ``LOFSV`` in one bundle                       Illegal bundle

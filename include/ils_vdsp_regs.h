@@ -34,6 +34,8 @@
 #define ILS_REG_STALL_MEMORY         0x128u
 #define ILS_REG_STALL_SEMAPHORE      0x130u
 #define ILS_REG_COMPUTE_OPS          0x138u
+#define ILS_REG_READ_BEATS           0x140u
+#define ILS_REG_WRITE_BEATS          0x148u
 #define ILS_REG_COUNTER_HIGH         0x004u
 
 #define ILS_SEMAPHORES               4u
