@@ -79,6 +79,7 @@ include $(wildcard dv/tb/tb.mk)
 include $(wildcard dv/tb/kernel.mk)
 include $(wildcard dv/tb/stream.mk)
 include $(wildcard dv/mutants/mutants.mk)
+include syn/synth.mk
 
 TESTS := test-model test-kernel-model test-stream-model test-cmac test-sfu test-permute test-axi test-fetch \
          test-issue test-top-small test-top-large

@@ -1,0 +1,270 @@
+# =============================================================================
+# sta_synth.tcl : Slow-corner timing of the synthesized netlist by unit
+# =============================================================================
+
+foreach name {SYNTH_LIB_FILES SYNTH_NETLIST SYNTH_SDC SYNTH_STAT SYNTH_REPORT_DIR} {
+  if { ![info exists ::env($name)] || $::env($name) eq "" } {
+    error "sta_synth: $name is not set"
+  }
+}
+
+set report_dir $::env(SYNTH_REPORT_DIR)
+file mkdir $report_dir
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+
+# Liberty timing groups on output pins are a known quirk of the ASAP7 files
+suppress_msg 1212
+
+foreach lib $::env(SYNTH_LIB_FILES) {
+  read_liberty $lib
+}
+read_verilog $::env(SYNTH_NETLIST)
+link_design ils_vdsp
+read_sdc $::env(SYNTH_SDC)
+
+# Before placement the synchronized reset (rst_sync_n) is one unbuffered net
+# to every flop, so its recovery and removal checks are skipped here. The
+# same net gates the AXI4-Lite ready signals, and those paths are skipped
+# for the same reason. Both are timed once the reset tree is built.
+set sta_recovery_removal_checks_enabled 0
+set sta_preset_clr_arcs_enabled         0
+set_false_path -through [get_nets rst_sync_n]
+
+# Every register must see the clock
+check_setup -verbose -no_clock -generated_clocks > $report_dir/check_setup.rpt
+if { [file size $report_dir/check_setup.rpt] > 0 } {
+  error "sta_synth: unclocked registers, see $report_dir/check_setup.rpt"
+}
+
+# -----------------------------------------------------------------------------
+# Units
+# -----------------------------------------------------------------------------
+
+# Patterns match pin names (u_lane/...) and module names from synthesis
+# (ils_fma$ils_vdsp.g_lane[0].u_lane.g_slot[0]...). First match wins, so
+# the units inside the lane come before the lane.
+set unit_rules {
+  fma      {u_lane[./].*u_fma}
+  cmac     {u_lane[./].*u_cmac}
+  sfu      {u_lane[./].*u_sfu}
+  vrf      {u_lane[./].*(u_vrf|u_acc)}
+  lsu_dmem {u_lane[./].*(u_lsu|u_dmem)}
+  lane     {(u_lane[./]|^ils_lane$)}
+  issue    {(^|[./$])u_issue([./]|$)}
+  fetch    {(^|[./$])(u_fetch|u_pmem)([./]|$)}
+  permute  {(^|[./$])u_permute([./]|$)}
+  axi      {(^|[./$])u_axi_slave([./]|$)}
+  bank_arb {(^|[./$])u_bank_arb([./]|$)}
+  csr      {(^|[./$])(u_csr|u_debug)([./]|$)}
+}
+set units [concat [dict keys $unit_rules] top]
+
+proc unit_of { name } {
+  foreach {unit pattern} $::unit_rules {
+    if { [regexp -- $pattern $name] } {
+      return $unit
+    }
+  }
+  return top
+}
+
+# Flop data pins, memory macro inputs and output ports are the endpoints.
+set endpoint_pins [all_registers -edge_triggered -data_pins]
+foreach macro [get_cells -hierarchical -filter "ref_name =~ fakeram*"] {
+  foreach pin [get_pins -of_objects $macro -filter "direction == input"] {
+    if { [get_property $pin lib_pin_name] eq "clk" } {
+      continue
+    }
+    lappend endpoint_pins $pin
+  }
+}
+
+dict set unit_pins io [all_outputs]
+foreach unit $units {
+  dict set unit_pins $unit {}
+}
+foreach pin $endpoint_pins {
+  dict lappend unit_pins [unit_of [get_full_name $pin]] $pin
+}
+
+set groups {}
+foreach unit [concat $units io] {
+  set pins [dict get $unit_pins $unit]
+  if { [llength $pins] > 0 } {
+    group_path -name $unit -to $pins
+    lappend groups $unit
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Path records
+# -----------------------------------------------------------------------------
+
+# A search frees the path ends of the one before, so each path end is copied
+# into a record straight away.
+
+proc instance_name { pin } {
+  if { [get_property $pin is_port] } {
+    return "port [get_full_name $pin]"
+  }
+  return [get_full_name [get_cells -of_objects $pin]]
+}
+
+proc path_record { unit path_end } {
+  set points [get_property $path_end points]
+  set start  [get_property $path_end startpoint]
+  set end    [get_property $path_end endpoint]
+
+  # cells on the path, less the launching flop
+  set levels 0
+  set signals {}
+  foreach point $points {
+    set pin [get_property $point pin]
+    if { [get_property $pin direction] ne "output" || [get_property $pin is_port] } {
+      continue
+    }
+    incr levels
+    set net [get_full_name [get_nets -of_objects $pin]]
+    if { [regexp {(^|/)_[0-9]+_(\[[0-9]+\])?$} $net] } {
+      continue
+    }
+    regsub -all {\\?\[[0-9]+\\?\]} $net {} net
+    if { [lsearch -exact $signals $net] < 0 } {
+      lappend signals $net
+    }
+  }
+  if { ![get_property $start is_port] } {
+    incr levels -1
+  }
+
+  # Lanes are identical, so lane and bit indices are folded in the key.
+  set key "[instance_name $start]>[instance_name $end]"
+  regsub -all {\\?\[[0-9]+\\?\]} $key {} key
+
+  return [dict create \
+    unit    $unit \
+    slack   [get_property $path_end slack] \
+    arrival [get_property [lindex $points end] arrival] \
+    levels  $levels \
+    start   [instance_name $start] \
+    end     [instance_name $end] \
+    pins    "[get_full_name $start] -> [get_full_name $end]" \
+    signals $signals \
+    key     $key]
+}
+
+proc record_line { record } {
+  return [format "%-8s %9.1f %4d  %s -> %s" [dict get $record unit] \
+    [dict get $record slack] [dict get $record levels] \
+    [dict get $record start] [dict get $record end]]
+}
+
+# -----------------------------------------------------------------------------
+# Cell counts
+# -----------------------------------------------------------------------------
+
+# Local cell counts per module from the synthesis statistics. Modules below
+# the flow's keep size are flattened into their parent and counted there.
+set stat [open $::env(SYNTH_STAT) r]
+set module ""
+foreach unit $units {
+  dict set unit_cells $unit 0
+}
+while { [gets $stat line] >= 0 } {
+  if { [regexp {^=== (.*) ===$} $line -> name] } {
+    set module [string trimleft $name "\\"]
+    if { $module eq "design hierarchy" } {
+      break
+    }
+    continue
+  }
+  if { $module eq "" } {
+    continue
+  }
+  if { [regexp {^\s+([0-9]+)\s+\S+\s+cells$} $line -> count] } {
+    dict incr unit_cells [unit_of $module] $count
+  }
+}
+close $stat
+if { [dict get $unit_cells lane] == 0 } {
+  error "sta_synth: no ils_lane module in $::env(SYNTH_STAT)"
+}
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+
+set summary [open $report_dir/summary.txt w]
+
+puts $summary [format "Worst setup slack     %9.1f ps" [worst_slack -max]]
+puts $summary [format "Total negative slack  %9.1f ps" [total_negative_slack -max]]
+puts $summary ""
+
+# lane units count once, for one of the identical lanes
+puts $summary "Cells per unit, lane units for one lane, memory macros included"
+puts $summary [format "%-8s %9s" unit cells]
+foreach unit $units {
+  puts $summary [format "%-8s %9d" $unit [dict get $unit_cells $unit]]
+}
+puts $summary ""
+
+# worst path and failing endpoints per unit
+puts $summary "Worst path per unit"
+puts $summary [format "%-8s %9s %9s %9s %4s  %s" unit endpoints failing "slack/ps" lvls "start -> end"]
+set records {}
+foreach unit $groups {
+  set failing [llength [find_timing_paths -path_delay max -path_group $unit \
+    -group_path_count 100000000 -endpoint_path_count 1 -slack_max 0]]
+
+  set unit_records {}
+  foreach path_end [find_timing_paths -path_delay max -path_group $unit \
+      -group_path_count 200 -endpoint_path_count 1 -sort_by_slack] {
+    lappend unit_records [path_record $unit $path_end]
+  }
+  if { [llength $unit_records] == 0 } {
+    error "sta_synth: no constrained path ends in unit $unit"
+  }
+  set worst [lindex $unit_records 0]
+  puts $summary [format "%-8s %9d %9d %9.1f %4d  %s -> %s" $unit \
+    [llength [dict get $unit_pins $unit]] $failing [dict get $worst slack] \
+    [dict get $worst levels] [dict get $worst start] [dict get $worst end]]
+  set records [concat $records $unit_records]
+
+  report_checks -path_delay max -path_group $unit -group_path_count 1 \
+    -fields {fanout input_pin net} -digits 1 > $report_dir/worst_$unit.rpt
+}
+puts $summary ""
+
+# ten worst distinct paths
+puts $summary "Ten worst paths, lane and bit indices folded"
+puts $summary [format "%-8s %9s %4s  %s" unit "slack/ps" lvls "start -> end"]
+set seen {}
+set shown 0
+set order {}
+foreach record $records {
+  lappend order [list [dict get $record slack] $record]
+}
+foreach entry [lsort -real -index 0 $order] {
+  set record [lindex $entry 1]
+  if { [dict exists $seen [dict get $record key]] } {
+    continue
+  }
+  dict set seen [dict get $record key] 1
+  puts $summary [record_line $record]
+  puts $summary "         pins     [dict get $record pins]"
+  puts $summary "         arrival  [format %.1f [dict get $record arrival]] ps"
+  puts $summary "         signals  [join [dict get $record signals] { }]"
+  incr shown
+  if { $shown == 10 } {
+    break
+  }
+}
+close $summary
+
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
+  -fields {fanout input_pin net} -digits 1 > $report_dir/paths_by_group.rpt
+
+puts [exec cat $report_dir/summary.txt]

@@ -1,0 +1,57 @@
+# =============================================================================
+# synth.mk : Flow synthesis and pre-placement timing of the large build
+# =============================================================================
+
+BUILD     ?= build
+FLOW_HOME ?= /opt/orfs/flow
+STA       ?= sta
+
+SYNTH_BUILD   := $(BUILD)/synth
+SYNTH_CONFIG  := $(abspath syn/config.mk)
+SYNTH_RESULTS := $(SYNTH_BUILD)/results/asap7/ils_vdsp/base
+SYNTH_REPORTS := $(SYNTH_BUILD)/reports/asap7/ils_vdsp/base
+SYNTH_LOGS    := $(SYNTH_BUILD)/logs/asap7/ils_vdsp/base
+
+# Yosys's abc stalls when TERM is unset or TMPDIR is a long path
+SYNTH_ENV  := TMPDIR=/tmp TERM=$${TERM:-dumb}
+SYNTH_FLOW  = $(MAKE) --no-print-directory -C $(SYNTH_BUILD) -f $(FLOW_HOME)/Makefile \
+              DESIGN_CONFIG=$(SYNTH_CONFIG)
+
+.PHONY: synth synth-timing
+
+# =============================================================================
+# Synthesis
+# =============================================================================
+
+# The lane must come out as one module shared by all lane instances.
+synth:
+	@mkdir -p $(SYNTH_BUILD)
+	$(SYNTH_ENV) $(SYNTH_FLOW) synth
+	@grep -q '^module ils_lane(' $(SYNTH_RESULTS)/1_2_yosys.v || \
+	  { echo "synth: ils_lane is not a module of the netlist"; exit 1; }
+	@grep -h "Elapsed time" $(SYNTH_LOGS)/1_1_yosys_canonicalize.log \
+	  $(SYNTH_LOGS)/1_2_yosys.log $(SYNTH_LOGS)/1_synth.log
+
+# =============================================================================
+# Timing of the synthesized netlist
+# =============================================================================
+
+synth-timing: synth
+	@libs="$$($(SYNTH_FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')"; \
+	test -n "$$libs" || { echo "synth-timing: no Liberty files from the flow"; exit 1; }; \
+	start=$$(date +%s); \
+	SYNTH_LIB_FILES="$$libs" \
+	SYNTH_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v \
+	SYNTH_SDC=$(SYNTH_RESULTS)/1_synth.sdc \
+	SYNTH_STAT=$(SYNTH_REPORTS)/synth_stat.txt \
+	SYNTH_REPORT_DIR=$(SYNTH_BUILD)/timing \
+	$(STA) -no_init -no_splash -exit syn/sta_synth.tcl > $(SYNTH_BUILD)/timing.log 2>&1 || \
+	  { tail -20 $(SYNTH_BUILD)/timing.log; exit 1; }; \
+	seconds=$$(( $$(date +%s) - start )); \
+	{ echo "Step runtimes"; \
+	  for step in 1_1_yosys_canonicalize 1_2_yosys 1_synth; do \
+	    printf '%-24s %s\n' $$step "$$(grep -h -o 'Elapsed time: [0-9:.]*' $(SYNTH_LOGS)/$$step.log)"; \
+	  done; \
+	  printf '%-24s Elapsed time: %d s\n' sta_synth $$seconds; \
+	  echo; cat $(SYNTH_BUILD)/timing/summary.txt; } > $(SYNTH_BUILD)/RESULTS.txt
+	@cat $(SYNTH_BUILD)/RESULTS.txt
