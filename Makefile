@@ -80,6 +80,19 @@ include $(wildcard dv/tb/kernel.mk)
 include $(wildcard dv/tb/stream.mk)
 include $(wildcard dv/mutants/mutants.mk)
 include syn/synth.mk
+include $(wildcard dv/formal/*/formal.mk)
+include $(wildcard dv/coverage/coverage.mk)
+
+# =============================================================================
+# Formal
+# =============================================================================
+
+# Each proof folder adds its target to FORMAL_TARGETS. With none, the run
+# fails rather than pass on nothing.
+.PHONY: formal
+formal: $(FORMAL_TARGETS)
+	@test -n "$(strip $(FORMAL_TARGETS))" || { echo "formal: no proofs"; exit 1; }
+	@echo "formal: $(words $(FORMAL_TARGETS)) proof targets passed"
 
 TESTS := test-model test-kernel-model test-stream-model test-cmac test-sfu test-permute test-axi test-fetch \
          test-issue test-top-small test-top-large
