@@ -20,10 +20,7 @@ module ils_csr
   input  logic                     s_axil_awvalid,
   output logic                     s_axil_awready,
   input  logic [  AXIL_DATA_W-1:0] s_axil_wdata,
-  // Registers are written whole, so the strobes are ignored.
-  /* verilator lint_off UNUSEDSIGNAL */
   input  logic [AXIL_DATA_W/8-1:0] s_axil_wstrb,
-  /* verilator lint_on UNUSEDSIGNAL */
   input  logic                     s_axil_wvalid,
   output logic                     s_axil_wready,
   output logic [              1:0] s_axil_bresp,
@@ -65,6 +62,10 @@ module ils_csr
   input  stall_e                                   issue_csr_stall,
   input  logic        [      1:0]                  issue_csr_cops,
 
+  // AXI4 data beats
+  input logic axi_csr_read_beat,
+  input logic axi_csr_write_beat,
+
   // lanes
   input flags_t [LANES-1:0] lane_csr_flags_w
 );
@@ -82,13 +83,16 @@ module ils_csr
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
-  localparam int unsigned COUNTERS = 8;
+  localparam int unsigned COUNTERS = 10;
   localparam int unsigned COUNTER_SEL_W = $clog2(COUNTERS);
 
   localparam int unsigned CNT_CYCLES = 0;
   localparam int unsigned CNT_BUNDLES = 1;
   localparam int unsigned CNT_STALL_FIRST = 2;
   localparam int unsigned CNT_COMPUTE_OPS = 7;
+  localparam int unsigned CNT_READ_BEATS = 8;
+  localparam int unsigned CNT_WRITE_BEATS = 9;
+  localparam int unsigned COUNT_STEP_W = 2;
 
   localparam int unsigned CONTROL_START = 0;
   localparam int unsigned CONTROL_HALT = 1;
@@ -136,7 +140,7 @@ module ils_csr
     sel.kind    = SEL_NONE;
     sel.lane    = addr[5:2];
     sel.sem     = addr[5:4];
-    sel.counter = addr[5:3];
+    sel.counter = addr[6:3];
     sel.high    = addr[2];
     case (addr[11:6])
       6'h00: begin
@@ -168,8 +172,10 @@ module ils_csr
           default: sel.kind = SEL_NONE;
         endcase
       end
-      6'h04: begin
-        sel.kind = SEL_COUNTER;
+      6'h04, 6'h05: begin
+        if (32'(addr[6:3]) < COUNTERS) begin
+          sel.kind = SEL_COUNTER;
+        end
       end
       default: begin
         sel.kind = SEL_NONE;
@@ -184,19 +190,24 @@ module ils_csr
 
   // Reset gates the ready outputs directly, because the first cycle after
   // the synchronized reset must already accept a transfer.
-  logic                       aw_valid_q;
-  logic     [AXIL_ADDR_W-1:2] aw_addr_q;
-  logic                       w_valid_q;
-  logic     [AXIL_DATA_W-1:0] w_data_q;
-  logic                       write_fire;
+  logic                         aw_valid_q;
+  logic     [  AXIL_ADDR_W-1:2] aw_addr_q;
+  logic                         w_valid_q;
+  logic     [  AXIL_DATA_W-1:0] w_data_q;
+  logic     [AXIL_DATA_W/8-1:0] w_strb_q;
+  logic                         write_fire;
+  logic                         write_whole;
+  logic                         write_apply;
   // The counter fields of the select serve reads only.
   /* verilator lint_off UNUSEDSIGNAL */
-  reg_sel_t                   write_sel;
+  reg_sel_t                     write_sel;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign s_axil_awready = rst_n && !aw_valid_q;
   assign s_axil_wready  = rst_n && !w_valid_q;
   assign write_fire     = aw_valid_q && w_valid_q && !s_axil_bvalid;
+  assign write_whole    = w_strb_q == '1;
+  assign write_apply    = write_fire && write_whole;
   assign write_sel      = decode(aw_addr_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -218,7 +229,7 @@ module ils_csr
       end
       if (write_fire) begin
         s_axil_bvalid <= 1'b1;
-        s_axil_bresp  <= (write_sel.kind == SEL_NONE) ? RESP_SLVERR : RESP_OKAY;
+        s_axil_bresp  <= (write_sel.kind == SEL_NONE || !write_whole) ? RESP_SLVERR : RESP_OKAY;
       end else if (s_axil_bready) begin
         s_axil_bvalid <= 1'b0;
       end
@@ -229,12 +240,14 @@ module ils_csr
     if (!rst_n) begin
       aw_addr_q <= '0;
       w_data_q  <= '0;
+      w_strb_q  <= '0;
     end else begin
       if (s_axil_awvalid && s_axil_awready) begin
         aw_addr_q <= s_axil_awaddr[AXIL_ADDR_W-1:2];
       end
       if (s_axil_wvalid && s_axil_wready) begin
         w_data_q <= s_axil_wdata;
+        w_strb_q <= s_axil_wstrb;
       end
     end
   end
@@ -250,16 +263,16 @@ module ils_csr
   logic host_write_sem_add;
   logic host_write_sem_sub;
 
-  assign host_write_control    = write_fire && write_sel.kind == SEL_CONTROL;
-  assign host_write_start_pc   = write_fire && write_sel.kind == SEL_START_PC;
-  assign host_write_status     = write_fire && write_sel.kind == SEL_STATUS;
-  assign host_write_break      = write_fire && write_sel.kind == SEL_BREAK;
-  assign host_write_irq_status = write_fire && write_sel.kind == SEL_IRQ_STATUS;
-  assign host_write_irq_enable = write_fire && write_sel.kind == SEL_IRQ_ENABLE;
-  assign host_write_snapshot   = write_fire && write_sel.kind == SEL_SNAPSHOT;
-  assign host_write_flags      = write_fire && write_sel.kind == SEL_FLAGS;
-  assign host_write_sem_add    = write_fire && write_sel.kind == SEL_SEM_ADD;
-  assign host_write_sem_sub    = write_fire && write_sel.kind == SEL_SEM_SUB;
+  assign host_write_control    = write_apply && write_sel.kind == SEL_CONTROL;
+  assign host_write_start_pc   = write_apply && write_sel.kind == SEL_START_PC;
+  assign host_write_status     = write_apply && write_sel.kind == SEL_STATUS;
+  assign host_write_break      = write_apply && write_sel.kind == SEL_BREAK;
+  assign host_write_irq_status = write_apply && write_sel.kind == SEL_IRQ_STATUS;
+  assign host_write_irq_enable = write_apply && write_sel.kind == SEL_IRQ_ENABLE;
+  assign host_write_snapshot   = write_apply && write_sel.kind == SEL_SNAPSHOT;
+  assign host_write_flags      = write_apply && write_sel.kind == SEL_FLAGS;
+  assign host_write_sem_add    = write_apply && write_sel.kind == SEL_SEM_ADD;
+  assign host_write_sem_sub    = write_apply && write_sel.kind == SEL_SEM_SUB;
 
   // ===========================================================================
   // Run control
@@ -466,58 +479,57 @@ module ils_csr
   logic         count_issued_q;
   stall_e       count_stall_q;
   logic   [1:0] count_cops_q;
+  logic         count_read_beat_q;
+  logic         count_write_beat_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_running_q <= 1'b0;
-      count_issued_q  <= 1'b0;
-      count_stall_q   <= STALL_NONE;
-      count_cops_q    <= '0;
+      count_running_q    <= 1'b0;
+      count_issued_q     <= 1'b0;
+      count_stall_q      <= STALL_NONE;
+      count_cops_q       <= '0;
+      count_read_beat_q  <= 1'b0;
+      count_write_beat_q <= 1'b0;
     end else begin
-      count_running_q <= debug_csr_state == RUN_RUNNING;
-      count_issued_q  <= issue_csr_issued;
-      count_stall_q   <= issue_csr_stall;
-      count_cops_q    <= issue_csr_cops;
+      count_running_q    <= debug_csr_state == RUN_RUNNING;
+      count_issued_q     <= issue_csr_issued;
+      count_stall_q      <= issue_csr_stall;
+      count_cops_q       <= issue_csr_cops;
+      count_read_beat_q  <= axi_csr_read_beat;
+      count_write_beat_q <= axi_csr_write_beat;
     end
   end
 
-  logic [       COUNTERS-1:0][COUNTER_W-1:0] counter_value;
-  logic [CNT_COMPUTE_OPS-1:0]                counter_event;
+  logic [COUNTERS-1:0][   COUNTER_W-1:0] counter_value;
+  logic [COUNTERS-1:0][COUNT_STEP_W-1:0] counter_step;
 
   always_comb begin
-    counter_event                    = '0;
-    counter_event[CNT_CYCLES]        = count_running_q;
-    counter_event[CNT_BUNDLES]       = count_running_q && count_issued_q;
-    counter_event[CNT_STALL_FIRST]   = count_running_q && count_stall_q == STALL_EMPTY;
-    counter_event[CNT_STALL_FIRST+1] = count_running_q && count_stall_q == STALL_OPERAND;
-    counter_event[CNT_STALL_FIRST+2] = count_running_q && count_stall_q == STALL_ORDER;
-    counter_event[CNT_STALL_FIRST+3] = count_running_q && count_stall_q == STALL_MEMORY;
-    counter_event[CNT_STALL_FIRST+4] = count_running_q && count_stall_q == STALL_SEMAPHORE;
+    counter_step = '0;
+    counter_step[CNT_CYCLES] = COUNT_STEP_W'(count_running_q);
+    counter_step[CNT_BUNDLES] = COUNT_STEP_W'(count_running_q && count_issued_q);
+    counter_step[CNT_STALL_FIRST] = COUNT_STEP_W'(count_running_q && count_stall_q == STALL_EMPTY);
+    counter_step[CNT_STALL_FIRST+1] = COUNT_STEP_W'(count_running_q && count_stall_q == STALL_OPERAND);
+    counter_step[CNT_STALL_FIRST+2] = COUNT_STEP_W'(count_running_q && count_stall_q == STALL_ORDER);
+    counter_step[CNT_STALL_FIRST+3] = COUNT_STEP_W'(count_running_q && count_stall_q == STALL_MEMORY);
+    counter_step[CNT_STALL_FIRST+4] = COUNT_STEP_W'(count_running_q
+                                                    && count_stall_q == STALL_SEMAPHORE);
+    counter_step[CNT_COMPUTE_OPS] = count_running_q ? count_cops_q : '0;
+    counter_step[CNT_READ_BEATS] = COUNT_STEP_W'(count_running_q && count_read_beat_q);
+    counter_step[CNT_WRITE_BEATS] = COUNT_STEP_W'(count_running_q && count_write_beat_q);
   end
 
-  for (genvar counter = 0; counter < CNT_COMPUTE_OPS; counter++) begin : g_counter
+  for (genvar counter = 0; counter < COUNTERS; counter++) begin : g_counter
     ils_csr_counter #(
-      .INCREMENT_W(1)
+      .INCREMENT_W(COUNT_STEP_W)
     ) u_counter (
       .clk                  (clk),
       .rst_n                (rst_n),
       .csr_counter_clear    (debug_csr_clear),
-      .csr_counter_increment(counter_event[counter]),
+      .csr_counter_increment(counter_step[counter]),
       .csr_counter_snapshot (host_write_snapshot),
       .counter_csr_value    (counter_value[counter])
     );
   end
-
-  ils_csr_counter #(
-    .INCREMENT_W(2)
-  ) u_compute_ops (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .csr_counter_clear    (debug_csr_clear),
-    .csr_counter_increment(count_running_q ? count_cops_q : 2'd0),
-    .csr_counter_snapshot (host_write_snapshot),
-    .counter_csr_value    (counter_value[CNT_COMPUTE_OPS])
-  );
 
   // ===========================================================================
   // Read channel

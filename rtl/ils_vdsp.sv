@@ -153,37 +153,44 @@ module ils_vdsp
   stall_e issue_csr_stall;
   logic [1:0] issue_csr_cops;
 
+  // data beats for the counters
+  logic axi_csr_read_beat;
+  logic axi_csr_write_beat;
+
+  assign axi_csr_read_beat  = s_axi_rvalid && s_axi_rready;
+  assign axi_csr_write_beat = s_axi_wvalid && s_axi_wready;
+
   // lanes
-  flags_t [LANES-1:0] lane_csr_flags_w;
-  logic [LANES-1:0][VDATA_W-1:0] lane_perm_operand_r;
-  logic [LANES-1:0][VDATA_W-1:0] perm_lane_result_w;
-  logic perm_lane_valid_w;
-  flags_t perm_lane_flags_w;
-  logic [LANES-1:0][SUB_BANKS-1:0] lane_arb_core_use_a;
-  logic [ROW_W-1:0] arb_lane_wr_row_m;
-  logic [SUB_BANK_W-1:0] arb_lane_wr_sub_m;
-  logic [LANES-1:0][1:0] arb_lane_wr_mask_m;
-  logic [LANES-1:0][VDATA_W-1:0] arb_lane_wr_data_m;
-  logic [ROW_W-1:0] arb_lane_rd_row_m;
-  logic [SUB_BANK_W-1:0] arb_lane_rd_sub_m;
-  logic [LANES-1:0] arb_lane_rd_req_m;
-  logic [LANES-1:0][VDATA_W-1:0] lane_arb_rd_data_d;
+  flags_t [     LANES-1:0]                lane_csr_flags_w;
+  logic   [     LANES-1:0][  VDATA_W-1:0] lane_perm_operand_r;
+  logic   [     LANES-1:0][  VDATA_W-1:0] perm_lane_result_w;
+  logic                                   perm_lane_valid_w;
+  flags_t                                 perm_lane_flags_w;
+  logic   [     LANES-1:0][SUB_BANKS-1:0] lane_arb_core_use_a;
+  logic   [     ROW_W-1:0]                arb_lane_wr_row_m;
+  logic   [SUB_BANK_W-1:0]                arb_lane_wr_sub_m;
+  logic   [     LANES-1:0][          1:0] arb_lane_wr_mask_m;
+  logic   [     LANES-1:0][  VDATA_W-1:0] arb_lane_wr_data_m;
+  logic   [     ROW_W-1:0]                arb_lane_rd_row_m;
+  logic   [SUB_BANK_W-1:0]                arb_lane_rd_sub_m;
+  logic   [     LANES-1:0]                arb_lane_rd_req_m;
+  logic   [     LANES-1:0][  VDATA_W-1:0] lane_arb_rd_data_d;
 
   // AXI4 slave to sub-bank arbiter
-  logic slave_arb_wr_valid;
-  logic [ROW_W-1:0] slave_arb_wr_row;
-  logic [SUB_BANK_W-1:0] slave_arb_wr_sub;
-  logic [LANES-1:0][1:0] slave_arb_wr_halves;
-  logic [LANES-1:0][VDATA_W-1:0] slave_arb_wr_data;
-  logic arb_slave_wr_ready;
-  logic arb_slave_wr_done;
-  logic slave_arb_rd_valid;
-  logic [ROW_W-1:0] slave_arb_rd_row;
-  logic [SUB_BANK_W-1:0] slave_arb_rd_sub;
-  logic [LANES-1:0] slave_arb_rd_lanes;
-  logic arb_slave_rd_ready;
-  logic arb_slave_rd_valid;
-  logic [LANES-1:0][VDATA_W-1:0] arb_slave_rd_data;
+  logic                                   slave_arb_wr_valid;
+  logic   [     ROW_W-1:0]                slave_arb_wr_row;
+  logic   [SUB_BANK_W-1:0]                slave_arb_wr_sub;
+  logic   [     LANES-1:0][          1:0] slave_arb_wr_halves;
+  logic   [     LANES-1:0][  VDATA_W-1:0] slave_arb_wr_data;
+  logic                                   arb_slave_wr_ready;
+  logic                                   arb_slave_wr_done;
+  logic                                   slave_arb_rd_valid;
+  logic   [     ROW_W-1:0]                slave_arb_rd_row;
+  logic   [SUB_BANK_W-1:0]                slave_arb_rd_sub;
+  logic   [     LANES-1:0]                slave_arb_rd_lanes;
+  logic                                   arb_slave_rd_ready;
+  logic                                   arb_slave_rd_valid;
+  logic   [     LANES-1:0][  VDATA_W-1:0] arb_slave_rd_data;
 
   // ===========================================================================
   // Host interface
@@ -235,6 +242,8 @@ module ils_vdsp
     .issue_csr_issued     (issue_csr_issued),
     .issue_csr_stall      (issue_csr_stall),
     .issue_csr_cops       (issue_csr_cops),
+    .axi_csr_read_beat    (axi_csr_read_beat),
+    .axi_csr_write_beat   (axi_csr_write_beat),
     .lane_csr_flags_w     (lane_csr_flags_w)
   );
 

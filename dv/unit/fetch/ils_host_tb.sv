@@ -35,10 +35,12 @@ module ils_host_tb;
   localparam logic [31:0] CMD_STEP = 32'h08;
   localparam logic [31:0] CMD_ABORT = 32'h10;
 
-  localparam int unsigned COUNTERS = 8;
+  localparam int unsigned COUNTERS = 10;
   localparam int unsigned CNT_CYCLES = 0;
   localparam int unsigned CNT_BUNDLES = 1;
   localparam int unsigned CNT_COMPUTE_OPS = 7;
+  localparam int unsigned CNT_READ_BEATS = 8;
+  localparam int unsigned CNT_WRITE_BEATS = 9;
 
   localparam int unsigned TIMEOUT = 2000;
 
@@ -108,6 +110,8 @@ module ils_host_tb;
   logic        [        SEM_N-1:0][SEM_COUNT_W-1:0] csr_issue_sem_count;
   stall_e                                           issue_csr_stall;
   logic        [              1:0]                  issue_csr_cops;
+  logic                                             axi_csr_read_beat;
+  logic                                             axi_csr_write_beat;
   flags_t      [        LANES-1:0]                  lane_csr_flags_w;
 
   ils_csr #(
@@ -156,6 +160,8 @@ module ils_host_tb;
     .issue_csr_issued     (issue_debug_issued),
     .issue_csr_stall      (issue_csr_stall),
     .issue_csr_cops       (issue_csr_cops),
+    .axi_csr_read_beat    (axi_csr_read_beat),
+    .axi_csr_write_beat   (axi_csr_write_beat),
     .lane_csr_flags_w     (lane_csr_flags_w)
   );
 
@@ -224,7 +230,8 @@ module ils_host_tb;
 
   int unsigned backpressure;
 
-  task automatic axil_write(logic [11:0] addr, logic [31:0] data, output logic [1:0] resp);
+  task automatic axil_write(logic [11:0] addr, logic [31:0] data, output logic [1:0] resp,
+                            input logic [3:0] strobe = 4'hF);
     int unsigned aw_delay;
     int unsigned w_delay;
     aw_delay = $urandom_range(2, 0);
@@ -243,11 +250,12 @@ module ils_host_tb;
         repeat (w_delay) @(negedge clk);
         s_axil_wvalid = 1'b1;
         s_axil_wdata  = data;
-        s_axil_wstrb  = 4'($urandom);
+        s_axil_wstrb  = strobe;
         while (!s_axil_wready) @(negedge clk);
         @(negedge clk);
         s_axil_wvalid = 1'b0;
         s_axil_wdata  = $urandom;
+        s_axil_wstrb  = 4'($urandom);
       end
     join
     forever begin
@@ -373,6 +381,8 @@ module ils_host_tb;
     issue_debug_busy        = 1'b0;
     issue_csr_stall         = STALL_NONE;
     issue_csr_cops          = '0;
+    axi_csr_read_beat       = 1'b0;
+    axi_csr_write_beat      = 1'b0;
     stopped                 = 1'b0;
     busy_left               = 0;
     forever begin
@@ -382,6 +392,8 @@ module ils_host_tb;
       issue_debug_fault  = 1'b0;
       issue_csr_stall    = STALL_NONE;
       issue_csr_cops     = '0;
+      axi_csr_read_beat  = 1'($urandom_range(1, 0));
+      axi_csr_write_beat = 1'($urandom_range(1, 0));
 
       if (!rst_n) begin
         queue_items.delete();
@@ -422,6 +434,8 @@ module ils_host_tb;
         seen_count[CNT_CYCLES]++;
         seen_count[CNT_BUNDLES] += 64'(issue_debug_issued);
         seen_count[CNT_COMPUTE_OPS] += 64'(issue_csr_cops);
+        seen_count[CNT_READ_BEATS] += 64'(axi_csr_read_beat);
+        seen_count[CNT_WRITE_BEATS] += 64'(axi_csr_write_beat);
         if (issue_csr_stall != STALL_NONE) begin
           seen_count[issue_csr_stall+1]++;
         end
@@ -500,6 +514,7 @@ module ils_host_tb;
     s_axil_awaddr  = REG_START_PC;
     s_axil_wvalid  = 1'b1;
     s_axil_wdata   = 32'h0000_0123;
+    s_axil_wstrb   = 4'hF;
     s_axil_arvalid = 1'b1;
     s_axil_araddr  = REG_ID;
     @(negedge clk);
@@ -559,6 +574,42 @@ module ils_host_tb;
     report("read_write");
   endtask
 
+  // A partial strobe answers SLVERR and leaves every register as it was.
+  task automatic test_strobes();
+    logic [ 3:0] strobes[$];
+    logic [ 1:0] resp;
+    logic [31:0] data;
+    strobes = '{4'h0, 4'h1, 4'h7, 4'hE, 4'h8, 4'h5};
+    write_ok(REG_START_PC, 32'h155);
+    write_ok(REG_BREAK, 32'h8000_0123);
+    write_ok(REG_IRQ_ENABLE, 32'h1);
+    foreach (strobes[index]) begin
+      axil_write(REG_START_PC, 32'h2AA, resp, strobes[index]);
+      check(resp == RESP_SLVERR, $sformatf("START_PC strobe %b answered %0d", strobes[index], resp
+            ));
+      axil_write(REG_BREAK, 32'h0000_0456, resp, strobes[index]);
+      check(resp == RESP_SLVERR, $sformatf("BREAK strobe %b answered %0d", strobes[index], resp));
+      axil_write(REG_IRQ_ENABLE, 32'h2, resp, strobes[index]);
+      check(resp == RESP_SLVERR, $sformatf("IRQ_ENABLE strobe %b answered %0d", strobes[index], resp
+            ));
+      axil_write(REG_SEM + 12'h4, 32'h1, resp, strobes[index]);
+      check(resp == RESP_SLVERR, $sformatf("SEM_ADD strobe %b answered %0d", strobes[index], resp));
+      axil_write(REG_CONTROL, CMD_START, resp, strobes[index]);
+      check(resp == RESP_SLVERR, $sformatf("CONTROL strobe %b answered %0d", strobes[index], resp));
+      axil_write(REG_ID, 32'h0, resp, strobes[index]);
+      check(resp == RESP_SLVERR, $sformatf("ID strobe %b answered %0d", strobes[index], resp));
+    end
+    expect_read(REG_START_PC, 32'h155, "START_PC after partial writes");
+    expect_read(REG_BREAK, 32'h8000_0123, "BREAK after partial writes");
+    expect_read(REG_IRQ_ENABLE, 32'h1, "IRQ_ENABLE after partial writes");
+    expect_read(REG_SEM, 32'h0, "SEM 0 after partial adds");
+    read_ok(REG_STATUS, data);
+    check(data[2:0] == RUN_IDLE, "a partial CONTROL write started the core");
+    write_ok(REG_BREAK, 32'h0);
+    write_ok(REG_IRQ_ENABLE, 32'h0);
+    report("strobes");
+  endtask
+
   task automatic test_unlisted();
     logic [11:0] offsets[$];
     logic [31:0] data;
@@ -572,7 +623,8 @@ module ils_host_tb;
       12'h0BC,
       12'h0C0,
       12'h0FC,
-      12'h140,
+      12'h150,
+      12'h17C,
       12'h200,
       12'h800,
       12'hFFC
@@ -1134,6 +1186,7 @@ module ils_host_tb;
     test_first_cycle();
     test_identity();
     test_read_write();
+    test_strobes();
     test_unlisted();
     test_run_to_end();
     test_faults();
