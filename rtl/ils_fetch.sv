@@ -210,7 +210,7 @@ module ils_fetch
       fetch_pc_d = {1'b0, debug_fetch_start_pc};
     end else if (debug_fetch_flush) begin
       fetch_pc_en = 1'b0;
-    end else if (fetch_loop_count_f1.valid && fetch_loop_count_f1.count == '0) begin
+    end else if (fetch_loop_count_f1.valid && fetch_loop_count_f1.zero) begin
       fetch_pc_d = fetch_skip_pc_q;
     end else if (f2_skip || fetch_commit_f1) begin
       fetch_pc_d = loop_fetch_next_pc_f1;

@@ -118,6 +118,7 @@ module ils_issue
   logic [   VDATA_W-1:0] scalar_issue_splat_i;
   logic [LANE_IDX_W-1:0] scalar_issue_lane_i;
   logic [    ADDR_W-1:0] scalar_issue_value_i;
+  logic                  scalar_issue_count_zero_i;
   logic [    ADDR_W-1:0] agu_issue_addr_i;
   logic [    ADDR_W-1:0] seta_value_i;
 
@@ -141,27 +142,36 @@ module ils_issue
   );
 
   ils_scalar u_scalar (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .issue_scalar_clear_i   (debug_issue_start),
-    .issue_scalar_fire_i    (fire_i),
-    .issue_scalar_op_i      (bundle_i.sc.alu),
-    .issue_scalar_splat_hi_i(bundle_i.ls.rs_hi),
-    .issue_scalar_splat_lo_i(bundle_i.ls.rs_lo),
-    .issue_scalar_lane_reg_i(bundle_i.cop[1].ctrl.c[SREG_W-1:0]),
-    .scalar_issue_splat_i   (scalar_issue_splat_i),
-    .scalar_issue_lane_i    (scalar_issue_lane_i),
-    .scalar_issue_value_i   (scalar_issue_value_i)
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .issue_scalar_clear_i     (debug_issue_start),
+    .issue_scalar_fire_i      (fire_i),
+    .issue_scalar_op_i        (bundle_i.sc.alu),
+    .issue_scalar_splat_hi_i  (bundle_i.ls.rs_hi),
+    .issue_scalar_splat_lo_i  (bundle_i.ls.rs_lo),
+    .issue_scalar_lane_reg_i  (bundle_i.cop[1].ctrl.c[SREG_W-1:0]),
+    .scalar_issue_splat_i     (scalar_issue_splat_i),
+    .scalar_issue_lane_i      (scalar_issue_lane_i),
+    .scalar_issue_value_i     (scalar_issue_value_i),
+    .scalar_issue_count_zero_i(scalar_issue_count_zero_i)
   );
 
   assign seta_value_i = bundle_i.sc.from_sreg ? scalar_issue_value_i : bundle_i.sc.value;
 
-  // loop-end advances of a register-count setup apply for a zero count only
+  // Loop-end advances of a register-count setup apply for a zero count only.
+  // The register select never depends on the count, so the address register
+  // read starts at the clock edge. A unit without its advance writes nothing.
   ring_dec_t [RING_UNITS-1:0] ring_i;
+  logic                       counted_i;
 
-  assign ring_i = (bundle_i.loop_count_wait && (scalar_issue_value_i[LOOP_COUNT_W-1:0] != '0))
-                ? bundle_i.ring_counted
-                : bundle_i.ring;
+  assign counted_i = bundle_i.loop_count_wait && !scalar_issue_count_zero_i;
+
+  always_comb begin
+    for (int unsigned unit = 0; unit < RING_UNITS; unit++) begin
+      ring_i[unit]    = counted_i ? bundle_i.ring_counted[unit] : bundle_i.ring[unit];
+      ring_i[unit].ar = bundle_i.ring[unit].ar;
+    end
+  end
 
   ils_agu u_agu (
     .clk                   (clk),
@@ -253,6 +263,7 @@ module ils_issue
 
   assign issue_fetch_count.valid = fire_i && bundle_i.loop_count_wait;
   assign issue_fetch_count.count = scalar_issue_value_i;
+  assign issue_fetch_count.zero  = scalar_issue_count_zero_i;
 
   // ===========================================================================
   // Semaphores
@@ -326,9 +337,10 @@ module ils_issue
     end
   end
 
-  // payload is loaded only with an issued bundle
+  // The payload loads with any bundle at the head, issued or not, so the
+  // stall decision stays off its enable. The valid bits mark an issue.
   always_ff @(posedge clk) begin
-    if (fire_i) begin
+    if (head_i) begin
       dist_payload_x <= dist_i;
     end
   end

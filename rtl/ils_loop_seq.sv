@@ -184,7 +184,7 @@ module ils_loop_seq
     if (fetch_loop_clear) begin
       loop_d = '0;
     end else if (fetch_loop_count_f1.valid) begin
-      if (fetch_loop_count_f1.count == '0) begin
+      if (fetch_loop_count_f1.zero) begin
         loop_d = skip_q;
       end else begin
         loop_d = stack_t'({loop_q[LOOP_LEVELS-2:0], park_counted});

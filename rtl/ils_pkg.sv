@@ -326,6 +326,7 @@ package ils_pkg;
   typedef struct packed {
     logic                    valid;
     logic [LOOP_COUNT_W-1:0] count;
+    logic                    zero;   // count is zero
   } loop_count_t;
 
   // ===========================================================================

@@ -16,12 +16,14 @@ module ils_scalar
   input  logic        [    SREG_W-1:0] issue_scalar_lane_reg_i,
   output logic        [   VDATA_W-1:0] scalar_issue_splat_i,
   output logic        [LANE_IDX_W-1:0] scalar_issue_lane_i,
-  output logic        [    ADDR_W-1:0] scalar_issue_value_i
+  output logic        [    ADDR_W-1:0] scalar_issue_value_i,
+  output logic                         scalar_issue_count_zero_i
 );
 
   localparam int unsigned SHIFT_W = 5;
 
   logic [ SREG_N-1:0][SDATA_W-1:0] sreg_q;
+  logic [ SREG_N-1:0]              sreg_zero_q;
 
   // ===========================================================================
   // Read ports
@@ -30,12 +32,16 @@ module ils_scalar
   logic [SDATA_W-1:0]              operand_a;
   logic [SDATA_W-1:0]              operand_b;
 
-  assign operand_a            = sreg_q[issue_scalar_op_i.rs1];
-  assign operand_b            = sreg_q[issue_scalar_op_i.rs2];
+  assign operand_a = sreg_q[issue_scalar_op_i.rs1];
+  assign operand_b = sreg_q[issue_scalar_op_i.rs2];
 
   assign scalar_issue_splat_i = {sreg_q[issue_scalar_splat_hi_i], sreg_q[issue_scalar_splat_lo_i]};
-  assign scalar_issue_lane_i  = sreg_q[issue_scalar_lane_reg_i][LANE_IDX_W-1:0];
+  assign scalar_issue_lane_i = sreg_q[issue_scalar_lane_reg_i][LANE_IDX_W-1:0];
   assign scalar_issue_value_i = operand_b[ADDR_W-1:0];
+
+  // The loop count test reads a flag kept with each register, so the zero
+  // test of a register count is not on the address path of its bundle.
+  assign scalar_issue_count_zero_i = sreg_zero_q[issue_scalar_op_i.rs2];
 
   // ===========================================================================
   // ALU
@@ -88,6 +94,17 @@ module ils_scalar
       sreg_q <= '0;
     end else if (issue_scalar_fire_i && issue_scalar_op_i.sreg_we) begin
       sreg_q[issue_scalar_op_i.rd] <= result;
+    end
+  end
+
+  // loop count bits of each register are zero
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sreg_zero_q <= '1;
+    end else if (issue_scalar_clear_i) begin
+      sreg_zero_q <= '1;
+    end else if (issue_scalar_fire_i && issue_scalar_op_i.sreg_we) begin
+      sreg_zero_q[issue_scalar_op_i.rd] <= result[LOOP_COUNT_W-1:0] == '0;
     end
   end
 

@@ -342,6 +342,7 @@ module ils_fetch_tb;
       if (count_pending && cycle >= count_due) begin
         issue_fetch_count.valid = 1'b1;
         issue_fetch_count.count = count_value;
+        issue_fetch_count.zero  = count_value == '0;
         count_pending           = 1'b0;
         count_cycle             = cycle;
       end

@@ -798,7 +798,8 @@ module tb_issue;
         if (m_inflight[0].item.fetched.loop_count_wait) begin
           int rs;
           rs = field(m_inflight[0].item.fetched.bundle.sc, 8, 5);
-          if (!issue_fetch_count.valid || issue_fetch_count.count != m_sreg[rs][15:0]) begin
+          if (!issue_fetch_count.valid || issue_fetch_count.count != m_sreg[rs][15:0]
+              || issue_fetch_count.zero != (m_sreg[rs][15:0] == '0)) begin
             error($sformatf("loop count %p expected %0h", issue_fetch_count, m_sreg[rs][15:0]));
           end
           count_seen++;
