@@ -192,27 +192,47 @@ module ils_issue
   // Issue decision
   // ===========================================================================
 
-  logic                   stopped_q;
-  logic                   head_i;
-  logic                   enabled_i;
-  logic                   fault_i;
-  logic                   stall_memory_i;
-  logic                   stall_semaphore_i;
-  logic                   stall_i;
+  logic                             stopped_q;
+  logic                             head_i;
+  logic                             enabled_i;
+  logic                             fault_i;
+  logic                             stall_memory_i;
+  logic                             stall_semaphore_i;
+  logic                             stall_i;
 
-  logic                   stall_hazard_i;
-  logic [SEM_COUNT_W-1:0] sem_count_i;
+  logic                             stall_hazard_i;
+  logic        [   SEM_COUNT_W-1:0] sem_count_i;
+  logic                             sem_short_i;
+  logic                             sem_behind_i;
 
-  assign head_i = bundle_valid_i && !stopped_q;
-  assign enabled_i = debug_issue_enable && !debug_issue_flush && !stopped_q;
-  assign fault_i = bundle_i.fault != FAULT_NONE;
-  assign sem_count_i = csr_issue_sem_count[bundle_i.sc.sem];
-  assign stall_hazard_i = sb_issue_operand_stall_i || sb_issue_order_stall_i;
-  assign stall_memory_i = arb_issue_withhold && bundle_i.mem;
-  assign stall_semaphore_i = bundle_i.sc.swait && (sem_count_i < SEM_COUNT_W'(bundle_i.sc.sem_count));
-  assign stall_i = stall_hazard_i || stall_memory_i || stall_semaphore_i;
+  // Posts in flight
+  sem_update_t [SEM_POST_DELAY-1:0] post_q;
+  logic        [         SEM_N-1:0] post_pending_i;
 
-  assign fire_i = head_i && enabled_i && !fault_i && !stall_i;
+  always_comb begin
+    post_pending_i = '0;
+    for (int unsigned stage = 0; stage < SEM_POST_DELAY; stage++) begin
+      if (post_q[stage].valid) begin
+        post_pending_i[post_q[stage].sem] = 1'b1;
+      end
+    end
+  end
+
+  assign head_i            = bundle_valid_i && !stopped_q;
+  assign enabled_i         = debug_issue_enable && !debug_issue_flush && !stopped_q;
+  assign fault_i           = bundle_i.fault != FAULT_NONE;
+  assign sem_count_i       = csr_issue_sem_count[bundle_i.sc.sem];
+  assign stall_hazard_i    = sb_issue_operand_stall_i || sb_issue_order_stall_i;
+  assign stall_memory_i    = arb_issue_withhold && bundle_i.mem;
+
+  // A wait also stalls behind an earlier post to its semaphore that has not
+  // taken effect, so core updates of one semaphore apply in program order.
+  assign sem_short_i       = sem_count_i < SEM_COUNT_W'(bundle_i.sc.sem_count);
+  assign sem_behind_i      = (|bundle_i.sc.sem_count) && post_pending_i[bundle_i.sc.sem];
+  assign stall_semaphore_i = bundle_i.sc.swait && (sem_short_i || sem_behind_i);
+  assign stall_i           = stall_hazard_i || stall_memory_i || stall_semaphore_i;
+
+  assign fire_i            = head_i && enabled_i && !fault_i && !stall_i;
 
   always_comb begin
     if (!enabled_i) begin
@@ -249,27 +269,25 @@ module ils_issue
   // Run control and counters
   // ===========================================================================
 
-  assign issue_debug_head_valid  = head_i;
-  assign issue_debug_head_pc     = bundle_i.pc;
-  assign issue_debug_issued      = fire_i;
-  assign issue_debug_end         = fire_i && bundle_i.end_live;
-  assign issue_debug_fault       = head_i && enabled_i && fault_i;
-  assign issue_debug_fault_cause = bundle_i.fault;
-  assign issue_debug_fault_pc    = bundle_i.pc;
-  assign issue_debug_busy        = sb_issue_busy;
+  assign issue_debug_head_valid   = head_i;
+  assign issue_debug_head_pc      = bundle_i.pc;
+  assign issue_debug_issued       = fire_i;
+  assign issue_debug_end          = fire_i && bundle_i.end_live;
+  assign issue_debug_fault        = head_i && enabled_i && fault_i;
+  assign issue_debug_fault_cause  = bundle_i.fault;
+  assign issue_debug_fault_pc     = bundle_i.pc;
+  assign issue_debug_busy         = sb_issue_busy;
 
-  assign issue_csr_issued        = fire_i;
-  assign issue_csr_cops          = fire_i ? bundle_i.cops : 2'd0;
+  assign issue_csr_issued         = fire_i;
+  assign issue_csr_cops           = fire_i ? bundle_i.cops : 2'd0;
 
-  assign issue_fetch_count.valid = fire_i && bundle_i.loop_count_wait;
-  assign issue_fetch_count.count = scalar_issue_value_i;
-  assign issue_fetch_count.zero  = scalar_issue_count_zero_i;
+  assign issue_fetch_count.valid  = fire_i && bundle_i.loop_count_wait;
+  assign issue_fetch_count.count  = scalar_issue_value_i;
+  assign issue_fetch_count.zero   = scalar_issue_count_zero_i;
 
   // ===========================================================================
   // Semaphores
   // ===========================================================================
-
-  sem_update_t [SEM_POST_DELAY-1:0] post_q;
 
   assign issue_csr_sem_take.valid = fire_i && bundle_i.sc.swait && (|bundle_i.sc.sem_count);
   assign issue_csr_sem_take.sem   = bundle_i.sc.sem;

@@ -408,7 +408,22 @@ module tb_issue;
     if (sc_op == 'h07 && int'(sem_q[field(bits.sc, 26, 25)]) < field(bits.sc, 7, 0)) begin
       return STALL_SEMAPHORE;
     end
+    if (sc_op == 'h07 && field(
+        bits.sc, 7, 0
+      ) != 0 && post_behind(
+        field(bits.sc, 26, 25), now
+      )) begin
+      return STALL_SEMAPHORE;
+    end
     return STALL_NONE;
+  endfunction
+
+  // an earlier post to this semaphore has not reached the count yet
+  function automatic bit post_behind(int sem, int now);
+    foreach (m_post_at[key]) begin
+      if (key >= now && int'(m_post_at[key].sem) == sem) return 1;
+    end
+    return 0;
   endfunction
 
   function automatic fwd_e select_of(access_t target, int now);
@@ -1583,6 +1598,38 @@ module tb_issue;
     end_test();
   endtask
 
+  task automatic test_semaphore_order();
+    int post;
+    int wait_other;
+    int wait_behind;
+    int post_zero;
+    int wait_after_zero;
+    int post_again;
+    int wait_zero;
+    begin_test("semaphore_order");
+    at(0, EV_SEM_ADD, 1, 4);
+    at(0, EV_SEM_ADD, 2, 1);
+    at(0, EV_SEM_ADD, 3, 1);
+    post            = add(sc_spost(1, 2), 0, 0, 0);
+    wait_other      = add(sc_swait(2, 1), 0, 0, 0);
+    wait_behind     = add(sc_swait(1, 3), 0, 0, 0);
+    post_zero       = add(sc_spost(3, 0), 0, 0, 0);
+    wait_after_zero = add(sc_swait(3, 1), 0, 0, 0);
+    post_again      = add(sc_spost(1, 1), 0, 0, 0);
+    wait_zero       = add(sc_swait(1, 0), 0, 0, 0);
+    run();
+    expect_gap(post, wait_other, 1);
+    expect_gap(post, wait_behind, SEM_POST_DELAY + 1);
+    expect_gap(wait_behind, post_zero, 1);
+    expect_gap(post_zero, wait_after_zero, 1);
+    expect_gap(wait_after_zero, post_again, 1);
+    expect_gap(post_again, wait_zero, 1);
+    expect_that(stall_count[STALL_SEMAPHORE] == SEM_POST_DELAY - 1, "semaphore stall count");
+    expect_that(take_count == 3, "semaphore takes");
+    expect_that(post_count == 2, "semaphore posts");
+    end_test();
+  endtask
+
   task automatic test_withhold();
     int move;
     int store;
@@ -2149,6 +2196,7 @@ module tb_issue;
     test_scalar_unit();
     test_address_gen();
     test_semaphores();
+    test_semaphore_order();
     test_withhold();
     test_stall_priority();
     test_end();
