@@ -36,6 +36,7 @@ module ils_debug
   output logic              debug_issue_start,
   input  logic              issue_debug_head_valid,
   input  logic   [PC_W-1:0] issue_debug_head_pc,
+  input  logic              issue_debug_head_fetched,
   input  logic              issue_debug_issued,
   input  logic              issue_debug_end,
   input  logic              issue_debug_fault,
@@ -69,8 +70,10 @@ module ils_debug
 
   logic  break_hit;
 
+  // A fetch past the last bundle carries pc 0 and must not match.
   assign break_hit = csr_debug_break_en
                   && issue_debug_head_valid
+                  && issue_debug_head_fetched
                   && issue_debug_head_pc == csr_debug_break_pc
                   && !skip_break_q;
 

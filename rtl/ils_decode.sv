@@ -573,6 +573,7 @@ module ils_decode
 
   always_comb begin
     decode_issue_bundle_d.pc              = issue_decode_entry_d.pc;
+    decode_issue_bundle_d.fetched         = issue_decode_entry_d.fault != FAULT_FETCH_END;
     decode_issue_bundle_d.end_live        = issue_decode_entry_d.end_live;
     decode_issue_bundle_d.loop_count_wait = issue_decode_entry_d.loop_count_wait;
     decode_issue_bundle_d.sc              = sc_dec;

@@ -23,6 +23,7 @@ module ils_issue
   input  logic              debug_issue_start,
   output logic              issue_debug_head_valid,
   output logic   [PC_W-1:0] issue_debug_head_pc,
+  output logic              issue_debug_head_fetched,
   output logic              issue_debug_issued,
   output logic              issue_debug_end,
   output logic              issue_debug_fault,
@@ -271,6 +272,7 @@ module ils_issue
 
   assign issue_debug_head_valid   = head_i;
   assign issue_debug_head_pc      = bundle_i.pc;
+  assign issue_debug_head_fetched = bundle_i.fetched;
   assign issue_debug_issued       = fire_i;
   assign issue_debug_end          = fire_i && bundle_i.end_live;
   assign issue_debug_fault        = head_i && enabled_i && fault_i;

@@ -142,6 +142,7 @@ package ils_issue_pkg;
 
   typedef struct packed {
     logic [PC_W-1:0]            pc;
+    logic                       fetched;          // read from program memory
     fault_e                     fault;
     logic                       end_live;
     logic                       loop_count_wait;

@@ -97,6 +97,7 @@ module ils_host_tb;
 
   logic                                             issue_debug_head_valid;
   logic        [         PC_W-1:0]                  issue_debug_head_pc;
+  logic                                             issue_debug_head_fetched;
   logic                                             issue_debug_issued;
   logic                                             issue_debug_end;
   logic                                             issue_debug_fault;
@@ -160,37 +161,38 @@ module ils_host_tb;
   );
 
   ils_debug u_debug (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .csr_debug_start        (csr_debug_start),
-    .csr_debug_halt         (csr_debug_halt),
-    .csr_debug_resume       (csr_debug_resume),
-    .csr_debug_step         (csr_debug_step),
-    .csr_debug_abort        (csr_debug_abort),
-    .csr_debug_start_pc     (csr_debug_start_pc),
-    .csr_debug_break_en     (csr_debug_break_en),
-    .csr_debug_break_pc     (csr_debug_break_pc),
-    .debug_csr_state        (debug_csr_state),
-    .debug_csr_done         (debug_csr_done),
-    .debug_csr_fault        (debug_csr_fault),
-    .debug_csr_fault_cause  (debug_csr_fault_cause),
-    .debug_csr_fault_pc     (debug_csr_fault_pc),
-    .debug_csr_clear        (debug_csr_clear),
-    .debug_host_pmem_en     (debug_host_pmem_en),
-    .debug_fetch_start      (debug_fetch_start),
-    .debug_fetch_start_pc   (debug_fetch_start_pc),
-    .debug_fetch_flush      (debug_fetch_flush),
-    .debug_issue_enable     (debug_issue_enable),
-    .debug_issue_flush      (debug_issue_flush),
-    .debug_issue_start      (debug_issue_start),
-    .issue_debug_head_valid (issue_debug_head_valid),
-    .issue_debug_head_pc    (issue_debug_head_pc),
-    .issue_debug_issued     (issue_debug_issued),
-    .issue_debug_end        (issue_debug_end),
-    .issue_debug_fault      (issue_debug_fault),
-    .issue_debug_fault_cause(issue_debug_fault_cause),
-    .issue_debug_fault_pc   (issue_debug_fault_pc),
-    .issue_debug_busy       (issue_debug_busy)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .csr_debug_start         (csr_debug_start),
+    .csr_debug_halt          (csr_debug_halt),
+    .csr_debug_resume        (csr_debug_resume),
+    .csr_debug_step          (csr_debug_step),
+    .csr_debug_abort         (csr_debug_abort),
+    .csr_debug_start_pc      (csr_debug_start_pc),
+    .csr_debug_break_en      (csr_debug_break_en),
+    .csr_debug_break_pc      (csr_debug_break_pc),
+    .debug_csr_state         (debug_csr_state),
+    .debug_csr_done          (debug_csr_done),
+    .debug_csr_fault         (debug_csr_fault),
+    .debug_csr_fault_cause   (debug_csr_fault_cause),
+    .debug_csr_fault_pc      (debug_csr_fault_pc),
+    .debug_csr_clear         (debug_csr_clear),
+    .debug_host_pmem_en      (debug_host_pmem_en),
+    .debug_fetch_start       (debug_fetch_start),
+    .debug_fetch_start_pc    (debug_fetch_start_pc),
+    .debug_fetch_flush       (debug_fetch_flush),
+    .debug_issue_enable      (debug_issue_enable),
+    .debug_issue_flush       (debug_issue_flush),
+    .debug_issue_start       (debug_issue_start),
+    .issue_debug_head_valid  (issue_debug_head_valid),
+    .issue_debug_head_pc     (issue_debug_head_pc),
+    .issue_debug_head_fetched(issue_debug_head_fetched),
+    .issue_debug_issued      (issue_debug_issued),
+    .issue_debug_end         (issue_debug_end),
+    .issue_debug_fault       (issue_debug_fault),
+    .issue_debug_fault_cause (issue_debug_fault_cause),
+    .issue_debug_fault_pc    (issue_debug_fault_pc),
+    .issue_debug_busy        (issue_debug_busy)
   );
 
   // ===========================================================================
@@ -363,18 +365,19 @@ module ils_host_tb;
   // Head, issue and stall decisions are made after the head settles each
   // cycle, because the issue enable depends on the head combinationally.
   initial begin
-    issue_debug_head_valid  = 1'b0;
-    issue_debug_head_pc     = '0;
-    issue_debug_issued      = 1'b0;
-    issue_debug_end         = 1'b0;
-    issue_debug_fault       = 1'b0;
-    issue_debug_fault_cause = FAULT_NONE;
-    issue_debug_fault_pc    = '0;
-    issue_debug_busy        = 1'b0;
-    issue_csr_stall         = STALL_NONE;
-    issue_csr_cops          = '0;
-    stopped                 = 1'b0;
-    busy_left               = 0;
+    issue_debug_head_valid   = 1'b0;
+    issue_debug_head_pc      = '0;
+    issue_debug_head_fetched = 1'b1;
+    issue_debug_issued       = 1'b0;
+    issue_debug_end          = 1'b0;
+    issue_debug_fault        = 1'b0;
+    issue_debug_fault_cause  = FAULT_NONE;
+    issue_debug_fault_pc     = '0;
+    issue_debug_busy         = 1'b0;
+    issue_csr_stall          = STALL_NONE;
+    issue_csr_cops           = '0;
+    stopped                  = 1'b0;
+    busy_left                = 0;
     forever begin
       @(negedge clk);
       issue_debug_issued = 1'b0;
@@ -390,8 +393,10 @@ module ils_host_tb;
       end
 
       issue_debug_head_valid = queue_items.size() > 0 && !stopped;
-      issue_debug_head_pc    = (queue_items.size() > 0) ? queue_items[0].pc : '0;
-      issue_debug_busy       = busy_left > 0 || busy_hold;
+      issue_debug_head_pc = (queue_items.size() > 0) ? queue_items[0].pc : '0;
+      issue_debug_head_fetched = queue_items.size() == 0 || queue_items[0].kind != ITEM_FAULT
+                              || queue_items[0].cause != FAULT_FETCH_END;
+      issue_debug_busy = busy_left > 0 || busy_hold;
       #1;
 
       if (debug_issue_enable && !debug_issue_flush && !stopped) begin

@@ -33,6 +33,7 @@ module tb_issue;
   logic                                      debug_issue_start;
   logic                                      issue_debug_head_valid;
   logic         [ PC_W-1:0]                  issue_debug_head_pc;
+  logic                                      issue_debug_head_fetched;
   logic                                      issue_debug_issued;
   logic                                      issue_debug_end;
   logic                                      issue_debug_fault;
@@ -51,31 +52,32 @@ module tb_issue;
   ils_issue #(
     .LANES(LANES)
   ) u_dut (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .fetch_decode_valid     (fetch_decode_valid),
-    .fetch_decode_entry     (fetch_decode_entry),
-    .decode_fetch_ready     (decode_fetch_ready),
-    .issue_fetch_count      (issue_fetch_count),
-    .debug_issue_enable     (debug_issue_enable),
-    .debug_issue_flush      (debug_issue_flush),
-    .debug_issue_start      (debug_issue_start),
-    .issue_debug_head_valid (issue_debug_head_valid),
-    .issue_debug_head_pc    (issue_debug_head_pc),
-    .issue_debug_issued     (issue_debug_issued),
-    .issue_debug_end        (issue_debug_end),
-    .issue_debug_fault      (issue_debug_fault),
-    .issue_debug_fault_cause(issue_debug_fault_cause),
-    .issue_debug_fault_pc   (issue_debug_fault_pc),
-    .issue_debug_busy       (issue_debug_busy),
-    .arb_issue_withhold     (arb_issue_withhold),
-    .csr_issue_sem_count    (csr_issue_sem_count),
-    .issue_csr_sem_take     (issue_csr_sem_take),
-    .issue_csr_sem_post     (issue_csr_sem_post),
-    .issue_csr_issued       (issue_csr_issued),
-    .issue_csr_stall        (issue_csr_stall),
-    .issue_csr_cops         (issue_csr_cops),
-    .issue_lane_dist_x      (issue_lane_dist_x)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .fetch_decode_valid      (fetch_decode_valid),
+    .fetch_decode_entry      (fetch_decode_entry),
+    .decode_fetch_ready      (decode_fetch_ready),
+    .issue_fetch_count       (issue_fetch_count),
+    .debug_issue_enable      (debug_issue_enable),
+    .debug_issue_flush       (debug_issue_flush),
+    .debug_issue_start       (debug_issue_start),
+    .issue_debug_head_valid  (issue_debug_head_valid),
+    .issue_debug_head_pc     (issue_debug_head_pc),
+    .issue_debug_head_fetched(issue_debug_head_fetched),
+    .issue_debug_issued      (issue_debug_issued),
+    .issue_debug_end         (issue_debug_end),
+    .issue_debug_fault       (issue_debug_fault),
+    .issue_debug_fault_cause (issue_debug_fault_cause),
+    .issue_debug_fault_pc    (issue_debug_fault_pc),
+    .issue_debug_busy        (issue_debug_busy),
+    .arb_issue_withhold      (arb_issue_withhold),
+    .csr_issue_sem_count     (csr_issue_sem_count),
+    .issue_csr_sem_take      (issue_csr_sem_take),
+    .issue_csr_sem_post      (issue_csr_sem_post),
+    .issue_csr_issued        (issue_csr_issued),
+    .issue_csr_stall         (issue_csr_stall),
+    .issue_csr_cops          (issue_csr_cops),
+    .issue_lane_dist_x       (issue_lane_dist_x)
   );
 
   bind ils_issue ils_issue_checker #(.LANES(LANES)) u_checker (.*);
@@ -184,6 +186,7 @@ module tb_issue;
   int                            issue_cycle      [int];
   dist_t                         seen_dist        [int];
   int                            fault_cycle;
+  int                            unfetched_heads;
   fault_e                        fault_cause_seen;
   int                            fault_pc_seen;
   int                            stall_count      [stall_e];
@@ -783,7 +786,11 @@ module tb_issue;
       end else if (head && issue_debug_head_pc != m_inflight[0].item.fetched.pc) begin
         error($sformatf(
               "head pc %0d expected %0d", issue_debug_head_pc, m_inflight[0].item.fetched.pc));
+      end else if (head && issue_debug_head_fetched
+                   != (m_inflight[0].item.fetched.fault != FAULT_FETCH_END)) begin
+        error($sformatf("head read from program memory %0b", issue_debug_head_fetched));
       end
+      if (head && !issue_debug_head_fetched) unfetched_heads++;
       if (issue_debug_busy != (now <= m_busy_until)) begin
         error($sformatf("busy %0b expected %0b", issue_debug_busy, now <= m_busy_until));
       end
@@ -1038,6 +1045,7 @@ module tb_issue;
     issue_cycle.delete();
     seen_dist.delete();
     fault_cycle      = -1;
+    unfetched_heads  = 0;
     fault_cause_seen = FAULT_NONE;
     fault_pc_seen    = -1;
     stall_count.delete();
@@ -1725,6 +1733,24 @@ module tb_issue;
     end
   endtask
 
+  // A fetch past the last bundle wraps to pc 0 and is not a bundle of the
+  // program memory, so a breakpoint at 0 must not see it.
+  task automatic test_fetch_end_head();
+    int           first;
+    fetch_entry_t fetched;
+    begin_test("fetch_end_head");
+    first         = add(sc_movi(1, 1), 0, 0, 0);
+    fetched       = entry(0, '0);
+    fetched.fault = FAULT_FETCH_END;
+    void'(add_item(fetched, FAULT_FETCH_END, 0));
+    run();
+    expect_that(issue_cycle.exists(first), "bundle at pc 0 issued");
+    expect_that(unfetched_heads == 1, "fetch-end head read as a program memory bundle");
+    expect_that(fault_cause_seen == FAULT_FETCH_END, "fault cause");
+    expect_that(fault_pc_seen == 0, "fault pc");
+    end_test();
+  endtask
+
   task automatic test_flush();
     int           red;
     int           stalled;
@@ -2202,6 +2228,7 @@ module tb_issue;
     test_end();
     test_fault_order();
     test_fetch_faults();
+    test_fetch_end_head();
     test_flush();
     test_start_clears();
     test_start_clears_offset();
