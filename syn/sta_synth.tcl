@@ -268,3 +268,14 @@ report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -fields {fanout input_pin net} -digits 1 > $report_dir/paths_by_group.rpt
 
 puts [exec cat $report_dir/summary.txt]
+
+# A unit without endpoints would leave its row out of the tables.
+set missing {}
+foreach unit [dict keys $unit_rules] {
+  if { [lsearch -exact $groups $unit] < 0 } {
+    lappend missing $unit
+  }
+}
+if { [llength $missing] > 0 } {
+  error "sta_synth: no endpoints in units $missing"
+}

@@ -36,6 +36,11 @@ synth:
 # Timing of the synthesized netlist
 # =============================================================================
 
+# A results file without every section, a run time for every step and ten
+# worst paths fails the target.
+SYNTH_SECTIONS := "Step runtimes" "Worst setup slack" "Total negative slack" \
+                  "Cells per unit" "Worst path per unit" "Ten worst paths"
+
 synth-timing: synth
 	@libs="$$($(SYNTH_FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')"; \
 	test -n "$$libs" || { echo "synth-timing: no Liberty files from the flow"; exit 1; }; \
@@ -55,3 +60,10 @@ synth-timing: synth
 	  printf '%-24s Elapsed time: %d s\n' sta_synth $$seconds; \
 	  echo; cat $(SYNTH_BUILD)/timing/summary.txt; } > $(SYNTH_BUILD)/RESULTS.txt
 	@cat $(SYNTH_BUILD)/RESULTS.txt
+	@results=$(SYNTH_BUILD)/RESULTS.txt; \
+	for section in $(SYNTH_SECTIONS); do \
+	  grep -q "^$$section" $$results || { echo "synth-timing: no section '$$section'"; exit 1; }; \
+	done; \
+	if grep -E '^[0-9a-z_]+ *$$' $$results; then echo "synth-timing: a step has no run time"; exit 1; fi; \
+	paths=$$(sed -n '/^Ten worst paths/,$$p' $$results | grep -c '^ *pins '); \
+	test "$$paths" -eq 10 || { echo "synth-timing: $$paths of the ten worst paths"; exit 1; }
