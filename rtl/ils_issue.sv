@@ -23,6 +23,7 @@ module ils_issue
   input  logic              debug_issue_start,
   output logic              issue_debug_head_valid,
   output logic   [PC_W-1:0] issue_debug_head_pc,
+  output logic              issue_debug_head_fetched,
   output logic              issue_debug_issued,
   output logic              issue_debug_end,
   output logic              issue_debug_fault,
@@ -118,6 +119,7 @@ module ils_issue
   logic [   VDATA_W-1:0] scalar_issue_splat_i;
   logic [LANE_IDX_W-1:0] scalar_issue_lane_i;
   logic [    ADDR_W-1:0] scalar_issue_value_i;
+  logic                  scalar_issue_count_zero_i;
   logic [    ADDR_W-1:0] agu_issue_addr_i;
   logic [    ADDR_W-1:0] seta_value_i;
 
@@ -141,27 +143,36 @@ module ils_issue
   );
 
   ils_scalar u_scalar (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .issue_scalar_clear_i   (debug_issue_start),
-    .issue_scalar_fire_i    (fire_i),
-    .issue_scalar_op_i      (bundle_i.sc.alu),
-    .issue_scalar_splat_hi_i(bundle_i.ls.rs_hi),
-    .issue_scalar_splat_lo_i(bundle_i.ls.rs_lo),
-    .issue_scalar_lane_reg_i(bundle_i.cop[1].ctrl.c[SREG_W-1:0]),
-    .scalar_issue_splat_i   (scalar_issue_splat_i),
-    .scalar_issue_lane_i    (scalar_issue_lane_i),
-    .scalar_issue_value_i   (scalar_issue_value_i)
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .issue_scalar_clear_i     (debug_issue_start),
+    .issue_scalar_fire_i      (fire_i),
+    .issue_scalar_op_i        (bundle_i.sc.alu),
+    .issue_scalar_splat_hi_i  (bundle_i.ls.rs_hi),
+    .issue_scalar_splat_lo_i  (bundle_i.ls.rs_lo),
+    .issue_scalar_lane_reg_i  (bundle_i.cop[1].ctrl.c[SREG_W-1:0]),
+    .scalar_issue_splat_i     (scalar_issue_splat_i),
+    .scalar_issue_lane_i      (scalar_issue_lane_i),
+    .scalar_issue_value_i     (scalar_issue_value_i),
+    .scalar_issue_count_zero_i(scalar_issue_count_zero_i)
   );
 
   assign seta_value_i = bundle_i.sc.from_sreg ? scalar_issue_value_i : bundle_i.sc.value;
 
-  // loop-end advances of a register-count setup apply for a zero count only
+  // Loop-end advances of a register-count setup apply for a zero count only.
+  // The register select never depends on the count, so the address register
+  // read starts at the clock edge. A unit without its advance writes nothing.
   ring_dec_t [RING_UNITS-1:0] ring_i;
+  logic                       counted_i;
 
-  assign ring_i = (bundle_i.loop_count_wait && (scalar_issue_value_i[LOOP_COUNT_W-1:0] != '0))
-                ? bundle_i.ring_counted
-                : bundle_i.ring;
+  assign counted_i = bundle_i.loop_count_wait && !scalar_issue_count_zero_i;
+
+  always_comb begin
+    for (int unsigned unit = 0; unit < RING_UNITS; unit++) begin
+      ring_i[unit]    = counted_i ? bundle_i.ring_counted[unit] : bundle_i.ring[unit];
+      ring_i[unit].ar = bundle_i.ring[unit].ar;
+    end
+  end
 
   ils_agu u_agu (
     .clk                   (clk),
@@ -182,27 +193,47 @@ module ils_issue
   // Issue decision
   // ===========================================================================
 
-  logic                   stopped_q;
-  logic                   head_i;
-  logic                   enabled_i;
-  logic                   fault_i;
-  logic                   stall_memory_i;
-  logic                   stall_semaphore_i;
-  logic                   stall_i;
+  logic                             stopped_q;
+  logic                             head_i;
+  logic                             enabled_i;
+  logic                             fault_i;
+  logic                             stall_memory_i;
+  logic                             stall_semaphore_i;
+  logic                             stall_i;
 
-  logic                   stall_hazard_i;
-  logic [SEM_COUNT_W-1:0] sem_count_i;
+  logic                             stall_hazard_i;
+  logic        [   SEM_COUNT_W-1:0] sem_count_i;
+  logic                             sem_short_i;
+  logic                             sem_behind_i;
 
-  assign head_i = bundle_valid_i && !stopped_q;
-  assign enabled_i = debug_issue_enable && !debug_issue_flush && !stopped_q;
-  assign fault_i = bundle_i.fault != FAULT_NONE;
-  assign sem_count_i = csr_issue_sem_count[bundle_i.sc.sem];
-  assign stall_hazard_i = sb_issue_operand_stall_i || sb_issue_order_stall_i;
-  assign stall_memory_i = arb_issue_withhold && bundle_i.mem;
-  assign stall_semaphore_i = bundle_i.sc.swait && (sem_count_i < SEM_COUNT_W'(bundle_i.sc.sem_count));
-  assign stall_i = stall_hazard_i || stall_memory_i || stall_semaphore_i;
+  // Posts in flight
+  sem_update_t [SEM_POST_DELAY-1:0] post_q;
+  logic        [         SEM_N-1:0] post_pending_i;
 
-  assign fire_i = head_i && enabled_i && !fault_i && !stall_i;
+  always_comb begin
+    post_pending_i = '0;
+    for (int unsigned stage = 0; stage < SEM_POST_DELAY; stage++) begin
+      if (post_q[stage].valid) begin
+        post_pending_i[post_q[stage].sem] = 1'b1;
+      end
+    end
+  end
+
+  assign head_i            = bundle_valid_i && !stopped_q;
+  assign enabled_i         = debug_issue_enable && !debug_issue_flush && !stopped_q;
+  assign fault_i           = bundle_i.fault != FAULT_NONE;
+  assign sem_count_i       = csr_issue_sem_count[bundle_i.sc.sem];
+  assign stall_hazard_i    = sb_issue_operand_stall_i || sb_issue_order_stall_i;
+  assign stall_memory_i    = arb_issue_withhold && bundle_i.mem;
+
+  // A wait also stalls behind an earlier post to its semaphore that has not
+  // taken effect, so core updates of one semaphore apply in program order.
+  assign sem_short_i       = sem_count_i < SEM_COUNT_W'(bundle_i.sc.sem_count);
+  assign sem_behind_i      = (|bundle_i.sc.sem_count) && post_pending_i[bundle_i.sc.sem];
+  assign stall_semaphore_i = bundle_i.sc.swait && (sem_short_i || sem_behind_i);
+  assign stall_i           = stall_hazard_i || stall_memory_i || stall_semaphore_i;
+
+  assign fire_i            = head_i && enabled_i && !fault_i && !stall_i;
 
   always_comb begin
     if (!enabled_i) begin
@@ -239,26 +270,26 @@ module ils_issue
   // Run control and counters
   // ===========================================================================
 
-  assign issue_debug_head_valid  = head_i;
-  assign issue_debug_head_pc     = bundle_i.pc;
-  assign issue_debug_issued      = fire_i;
-  assign issue_debug_end         = fire_i && bundle_i.end_live;
-  assign issue_debug_fault       = head_i && enabled_i && fault_i;
-  assign issue_debug_fault_cause = bundle_i.fault;
-  assign issue_debug_fault_pc    = bundle_i.pc;
-  assign issue_debug_busy        = sb_issue_busy;
+  assign issue_debug_head_valid   = head_i;
+  assign issue_debug_head_pc      = bundle_i.pc;
+  assign issue_debug_head_fetched = bundle_i.fetched;
+  assign issue_debug_issued       = fire_i;
+  assign issue_debug_end          = fire_i && bundle_i.end_live;
+  assign issue_debug_fault        = head_i && enabled_i && fault_i;
+  assign issue_debug_fault_cause  = bundle_i.fault;
+  assign issue_debug_fault_pc     = bundle_i.pc;
+  assign issue_debug_busy         = sb_issue_busy;
 
-  assign issue_csr_issued        = fire_i;
-  assign issue_csr_cops          = fire_i ? bundle_i.cops : 2'd0;
+  assign issue_csr_issued         = fire_i;
+  assign issue_csr_cops           = fire_i ? bundle_i.cops : 2'd0;
 
-  assign issue_fetch_count.valid = fire_i && bundle_i.loop_count_wait;
-  assign issue_fetch_count.count = scalar_issue_value_i;
+  assign issue_fetch_count.valid  = fire_i && bundle_i.loop_count_wait;
+  assign issue_fetch_count.count  = scalar_issue_value_i;
+  assign issue_fetch_count.zero   = scalar_issue_count_zero_i;
 
   // ===========================================================================
   // Semaphores
   // ===========================================================================
-
-  sem_update_t [SEM_POST_DELAY-1:0] post_q;
 
   assign issue_csr_sem_take.valid = fire_i && bundle_i.sc.swait && (|bundle_i.sc.sem_count);
   assign issue_csr_sem_take.sem   = bundle_i.sc.sem;
@@ -326,9 +357,10 @@ module ils_issue
     end
   end
 
-  // payload is loaded only with an issued bundle
+  // The payload loads with any bundle at the head, issued or not, so the
+  // stall decision stays off its enable. The valid bits mark an issue.
   always_ff @(posedge clk) begin
-    if (fire_i) begin
+    if (head_i) begin
       dist_payload_x <= dist_i;
     end
   end

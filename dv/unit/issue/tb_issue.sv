@@ -33,6 +33,7 @@ module tb_issue;
   logic                                      debug_issue_start;
   logic                                      issue_debug_head_valid;
   logic         [ PC_W-1:0]                  issue_debug_head_pc;
+  logic                                      issue_debug_head_fetched;
   logic                                      issue_debug_issued;
   logic                                      issue_debug_end;
   logic                                      issue_debug_fault;
@@ -51,31 +52,32 @@ module tb_issue;
   ils_issue #(
     .LANES(LANES)
   ) u_dut (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .fetch_decode_valid     (fetch_decode_valid),
-    .fetch_decode_entry     (fetch_decode_entry),
-    .decode_fetch_ready     (decode_fetch_ready),
-    .issue_fetch_count      (issue_fetch_count),
-    .debug_issue_enable     (debug_issue_enable),
-    .debug_issue_flush      (debug_issue_flush),
-    .debug_issue_start      (debug_issue_start),
-    .issue_debug_head_valid (issue_debug_head_valid),
-    .issue_debug_head_pc    (issue_debug_head_pc),
-    .issue_debug_issued     (issue_debug_issued),
-    .issue_debug_end        (issue_debug_end),
-    .issue_debug_fault      (issue_debug_fault),
-    .issue_debug_fault_cause(issue_debug_fault_cause),
-    .issue_debug_fault_pc   (issue_debug_fault_pc),
-    .issue_debug_busy       (issue_debug_busy),
-    .arb_issue_withhold     (arb_issue_withhold),
-    .csr_issue_sem_count    (csr_issue_sem_count),
-    .issue_csr_sem_take     (issue_csr_sem_take),
-    .issue_csr_sem_post     (issue_csr_sem_post),
-    .issue_csr_issued       (issue_csr_issued),
-    .issue_csr_stall        (issue_csr_stall),
-    .issue_csr_cops         (issue_csr_cops),
-    .issue_lane_dist_x      (issue_lane_dist_x)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .fetch_decode_valid      (fetch_decode_valid),
+    .fetch_decode_entry      (fetch_decode_entry),
+    .decode_fetch_ready      (decode_fetch_ready),
+    .issue_fetch_count       (issue_fetch_count),
+    .debug_issue_enable      (debug_issue_enable),
+    .debug_issue_flush       (debug_issue_flush),
+    .debug_issue_start       (debug_issue_start),
+    .issue_debug_head_valid  (issue_debug_head_valid),
+    .issue_debug_head_pc     (issue_debug_head_pc),
+    .issue_debug_head_fetched(issue_debug_head_fetched),
+    .issue_debug_issued      (issue_debug_issued),
+    .issue_debug_end         (issue_debug_end),
+    .issue_debug_fault       (issue_debug_fault),
+    .issue_debug_fault_cause (issue_debug_fault_cause),
+    .issue_debug_fault_pc    (issue_debug_fault_pc),
+    .issue_debug_busy        (issue_debug_busy),
+    .arb_issue_withhold      (arb_issue_withhold),
+    .csr_issue_sem_count     (csr_issue_sem_count),
+    .issue_csr_sem_take      (issue_csr_sem_take),
+    .issue_csr_sem_post      (issue_csr_sem_post),
+    .issue_csr_issued        (issue_csr_issued),
+    .issue_csr_stall         (issue_csr_stall),
+    .issue_csr_cops          (issue_csr_cops),
+    .issue_lane_dist_x       (issue_lane_dist_x)
   );
 
   bind ils_issue ils_issue_checker #(.LANES(LANES)) u_checker (.*);
@@ -184,6 +186,7 @@ module tb_issue;
   int                            issue_cycle      [int];
   dist_t                         seen_dist        [int];
   int                            fault_cycle;
+  int                            unfetched_heads;
   fault_e                        fault_cause_seen;
   int                            fault_pc_seen;
   int                            stall_count      [stall_e];
@@ -408,7 +411,22 @@ module tb_issue;
     if (sc_op == 'h07 && int'(sem_q[field(bits.sc, 26, 25)]) < field(bits.sc, 7, 0)) begin
       return STALL_SEMAPHORE;
     end
+    if (sc_op == 'h07 && field(
+        bits.sc, 7, 0
+      ) != 0 && post_behind(
+        field(bits.sc, 26, 25), now
+      )) begin
+      return STALL_SEMAPHORE;
+    end
     return STALL_NONE;
+  endfunction
+
+  // an earlier post to this semaphore has not reached the count yet
+  function automatic bit post_behind(int sem, int now);
+    foreach (m_post_at[key]) begin
+      if (key >= now && int'(m_post_at[key].sem) == sem) return 1;
+    end
+    return 0;
   endfunction
 
   function automatic fwd_e select_of(access_t target, int now);
@@ -768,7 +786,11 @@ module tb_issue;
       end else if (head && issue_debug_head_pc != m_inflight[0].item.fetched.pc) begin
         error($sformatf(
               "head pc %0d expected %0d", issue_debug_head_pc, m_inflight[0].item.fetched.pc));
+      end else if (head && issue_debug_head_fetched
+                   != (m_inflight[0].item.fetched.fault != FAULT_FETCH_END)) begin
+        error($sformatf("head read from program memory %0b", issue_debug_head_fetched));
       end
+      if (head && !issue_debug_head_fetched) unfetched_heads++;
       if (issue_debug_busy != (now <= m_busy_until)) begin
         error($sformatf("busy %0b expected %0b", issue_debug_busy, now <= m_busy_until));
       end
@@ -798,7 +820,8 @@ module tb_issue;
         if (m_inflight[0].item.fetched.loop_count_wait) begin
           int rs;
           rs = field(m_inflight[0].item.fetched.bundle.sc, 8, 5);
-          if (!issue_fetch_count.valid || issue_fetch_count.count != m_sreg[rs][15:0]) begin
+          if (!issue_fetch_count.valid || issue_fetch_count.count != m_sreg[rs][15:0]
+              || issue_fetch_count.zero != (m_sreg[rs][15:0] == '0)) begin
             error($sformatf("loop count %p expected %0h", issue_fetch_count, m_sreg[rs][15:0]));
           end
           count_seen++;
@@ -1022,6 +1045,7 @@ module tb_issue;
     issue_cycle.delete();
     seen_dist.delete();
     fault_cycle      = -1;
+    unfetched_heads  = 0;
     fault_cause_seen = FAULT_NONE;
     fault_pc_seen    = -1;
     stall_count.delete();
@@ -1582,6 +1606,38 @@ module tb_issue;
     end_test();
   endtask
 
+  task automatic test_semaphore_order();
+    int post;
+    int wait_other;
+    int wait_behind;
+    int post_zero;
+    int wait_after_zero;
+    int post_again;
+    int wait_zero;
+    begin_test("semaphore_order");
+    at(0, EV_SEM_ADD, 1, 4);
+    at(0, EV_SEM_ADD, 2, 1);
+    at(0, EV_SEM_ADD, 3, 1);
+    post            = add(sc_spost(1, 2), 0, 0, 0);
+    wait_other      = add(sc_swait(2, 1), 0, 0, 0);
+    wait_behind     = add(sc_swait(1, 3), 0, 0, 0);
+    post_zero       = add(sc_spost(3, 0), 0, 0, 0);
+    wait_after_zero = add(sc_swait(3, 1), 0, 0, 0);
+    post_again      = add(sc_spost(1, 1), 0, 0, 0);
+    wait_zero       = add(sc_swait(1, 0), 0, 0, 0);
+    run();
+    expect_gap(post, wait_other, 1);
+    expect_gap(post, wait_behind, SEM_POST_DELAY + 1);
+    expect_gap(wait_behind, post_zero, 1);
+    expect_gap(post_zero, wait_after_zero, 1);
+    expect_gap(wait_after_zero, post_again, 1);
+    expect_gap(post_again, wait_zero, 1);
+    expect_that(stall_count[STALL_SEMAPHORE] == SEM_POST_DELAY - 1, "semaphore stall count");
+    expect_that(take_count == 3, "semaphore takes");
+    expect_that(post_count == 2, "semaphore posts");
+    end_test();
+  endtask
+
   task automatic test_withhold();
     int move;
     int store;
@@ -1675,6 +1731,24 @@ module tb_issue;
       expect_that(fault_pc_seen == int'(fetched.pc), "fault pc");
       end_test();
     end
+  endtask
+
+  // A fetch past the last bundle wraps to pc 0 and is not a bundle of the
+  // program memory, so a breakpoint at 0 must not see it.
+  task automatic test_fetch_end_head();
+    int           first;
+    fetch_entry_t fetched;
+    begin_test("fetch_end_head");
+    first         = add(sc_movi(1, 1), 0, 0, 0);
+    fetched       = entry(0, '0);
+    fetched.fault = FAULT_FETCH_END;
+    void'(add_item(fetched, FAULT_FETCH_END, 0));
+    run();
+    expect_that(issue_cycle.exists(first), "bundle at pc 0 issued");
+    expect_that(unfetched_heads == 1, "fetch-end head read as a program memory bundle");
+    expect_that(fault_cause_seen == FAULT_FETCH_END, "fault cause");
+    expect_that(fault_pc_seen == 0, "fault pc");
+    end_test();
   endtask
 
   task automatic test_flush();
@@ -2148,11 +2222,13 @@ module tb_issue;
     test_scalar_unit();
     test_address_gen();
     test_semaphores();
+    test_semaphore_order();
     test_withhold();
     test_stall_priority();
     test_end();
     test_fault_order();
     test_fetch_faults();
+    test_fetch_end_head();
     test_flush();
     test_start_clears();
     test_start_clears_offset();
