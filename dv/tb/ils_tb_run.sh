@@ -3,8 +3,8 @@
 # ils_tb_run.sh : Runs top-level tests and prints one line each
 # =============================================================================
 # usage: ils_tb_run.sh BUILD_DIR JOBS TIMEOUT test:seed ...
-# The kernel test also needs TB_PYTHON, TB_KERNEL_CASES and TB_KERNEL_CHECK,
-# and TB_TARGET labels its figures.
+# The kernel and stream tests also need TB_PYTHON, TB_KERNEL_CASES and
+# TB_KERNEL_CHECK, and TB_TARGET labels their figures.
 set -u
 
 build_dir=$1
@@ -18,6 +18,7 @@ python_cmd=${TB_PYTHON:-python3}
 kernel_cases=${TB_KERNEL_CASES:-}
 kernel_check=${TB_KERNEL_CHECK:-}
 target=${TB_TARGET:-$(basename "$build_dir")}
+kernel_tests=" kernel stream "
 
 run_one() {
   local entry=$1 test seed log status outputs check_log check_status tally
@@ -27,7 +28,7 @@ run_one() {
   log="$log_dir/$test.$seed.log"
   outputs="$log_dir/$test.$seed.outputs.txt"
   check_log="$log_dir/$test.$seed.check.log"
-  if [ "$test" = kernel ]; then
+  if [[ $kernel_tests == *" $test "* ]]; then
     rm -f "$outputs" "$check_log"
     extra=(+KERNEL_CASES="$kernel_cases" +KERNEL_OUT="$outputs" +KERNEL_TARGET="$target")
   fi
@@ -46,7 +47,7 @@ run_one() {
 
   # The kernel outputs go through the accuracy check, and a missing or short
   # file fails there.
-  if [ "$test" = kernel ]; then
+  if [[ $kernel_tests == *" $test "* ]]; then
     if [ -z "$kernel_cases" ] || [ -z "$kernel_check" ]; then
       echo "FAIL no case file or accuracy check given" > "$check_log"
       check_status=1
@@ -64,7 +65,7 @@ run_one() {
   echo "$line" > "$log_dir/$test.$seed.result"
 }
 export -f run_one
-export binary log_dir timeout_s python_cmd kernel_cases kernel_check target
+export binary log_dir timeout_s python_cmd kernel_cases kernel_check target kernel_tests
 
 rm -f "$log_dir"/*.result
 printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {}
@@ -84,9 +85,10 @@ done
 for entry in "$@"; do
   test=${entry%%:*}
   seed=${entry##*:}
-  [ "$test" = kernel ] || continue
-  grep -h '^KERNEL ' "$log_dir/$test.$seed.log" 2>/dev/null
-  grep -h '^worst' "$log_dir/$test.$seed.check.log" 2>/dev/null | sed "s/^/KERNEL $target: /"
+  [[ $kernel_tests == *" $test "* ]] || continue
+  label=$(echo "$test" | tr '[:lower:]' '[:upper:]')
+  grep -h "^$label " "$log_dir/$test.$seed.log" 2>/dev/null
+  grep -h '^worst' "$log_dir/$test.$seed.check.log" 2>/dev/null | sed "s/^/$label $target: /"
 done
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

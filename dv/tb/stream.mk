@@ -30,6 +30,16 @@ STREAM_VFLAGS := --binary -j 2 --top-module ils_stream_model_tb --x-assign uniqu
 
 .PHONY: test-stream-model
 
+# The top-level streaming test builds its program with the streaming package,
+# so the package joins the testbench sources right after the batch kernel
+# package that it imports. The testbench rules are absent when this file runs
+# on its own for the model builds.
+ifdef TB_SOURCES
+TB_SOURCES := $(patsubst %/ils_kernel_pkg.sv,%/ils_kernel_pkg.sv $(STREAM_DIR)/ils_stream_kernel_pkg.sv,\
+                $(TB_SOURCES))
+$(BUILD)/top_small/Vils_tb_top $(BUILD)/top_large/Vils_tb_top: $(STREAM_DIR)/ils_stream_kernel_pkg.sv
+endif
+
 # -----------------------------------------------------------------------------
 # Builds
 # -----------------------------------------------------------------------------

@@ -54,6 +54,7 @@ TB_DIRECTED := \
 # The kernel run is the longest, so it goes first.
 TB_TESTS_small := \
   kernel:1 \
+  stream:1 \
   $(addsuffix :1,$(TB_DIRECTED)) \
   $(addprefix random:,1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16) \
   $(addprefix random_quiet:,101 102 103 104) \
@@ -62,6 +63,7 @@ TB_TESTS_small := \
 
 TB_TESTS_large := \
   kernel:1 \
+  stream:1 \
   smoke:1 selfcheck:1 nested_loops:1 register_count:1 faults:1 halt_abort:1 axi_contention:1 \
   rready_low:1 axi_strobes:1 axi_decerr:1 reset_traffic:1 permute:1 \
   $(addprefix random:,1 2 3 4) \
