@@ -24,41 +24,44 @@ localparam longint STREAM_DRAIN_LIMIT = 100_000;
 
 class ils_test_stream extends ils_tb_test;
   ils_stream_kernel_pkg::ils_stream_kernel kernel;
-  ils_kernel_pkg::kernel_input_t           cases        [$];
-  ils_kernel_pkg::kernel_output_t          results      [];
-  ils_kernel_pkg::kernel_output_t          model_results[];
-  string                                   cases_path;
-  string                                   outputs_path;
-  string                                   target;
+  ils_kernel_pkg::kernel_input_t cases[$];
+  ils_kernel_pkg::kernel_output_t results[];
+  ils_kernel_pkg::kernel_output_t model_results[];
+  string cases_path;
+  string outputs_path;
+  string target;
 
   // host progress in rows, each counted in row order
-  int unsigned                             rows_written;    // input bursts posted to AXI4
-  int unsigned                             rows_accepted;   // input bursts answered by BRESP
-  int unsigned                             rows_posted;     // added to the input semaphore
-  int unsigned                             rows_finished;   // posted by the core
-  int unsigned                             rows_requested;  // output bursts posted to AXI4
-  int unsigned                             rows_drained;    // output bursts returned
-  int unsigned                             rows_released;   // subtracted from the output semaphore
-  ils_axi_txn                              write_txns   [$];
-  int unsigned                             write_rows   [$];
-  ils_axi_txn                              read_txns    [$];
-  int unsigned                             read_rows    [$];
-  bit                                      host_done;
-  bit                                      host_abort;
+  int unsigned rows_written;  // input bursts posted to AXI4
+  int unsigned rows_accepted;  // input bursts answered by BRESP
+  int unsigned rows_posted;  // added to the input semaphore
+  int unsigned rows_finished;  // posted by the core
+  int unsigned rows_requested;  // output bursts posted to AXI4
+  int unsigned rows_drained;  // output bursts returned
+  int unsigned rows_released;  // subtracted from the output semaphore
+  ils_axi_txn write_txns[$];
+  int unsigned write_rows[$];
+  ils_axi_txn read_txns[$];
+  int unsigned read_rows[$];
+  bit host_done;
+  bit host_abort;
+  bit slow_host;
+  longint ring_full_cycles;  // next input row waits for a drain
 
   // read-channel count between START and the interrupt
-  bit                                      core_running;
-  longint                                  run_read_beats;
-  longint                                  run_write_beats;
+  bit core_running;
+  longint run_read_beats;
+  longint run_write_beats;
 
   function new(string name, bit [63:0] seed, ils_tb_env env);
     super.new(name, seed, env);
-    watchdog_cycles = 20_000_000;
-    run_limit       = 1_000_000;
-    model_limit     = 4_000_000;
-    core_running    = 1'b0;
-    run_read_beats  = 0;
-    run_write_beats = 0;
+    watchdog_cycles  = 20_000_000;
+    run_limit        = 1_000_000;
+    model_limit      = 4_000_000;
+    core_running     = 1'b0;
+    run_read_beats   = 0;
+    run_write_beats  = 0;
+    ring_full_cycles = 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -143,23 +146,37 @@ class ils_test_stream extends ils_tb_test;
 
   // input words of one row in byte-address order
   function void input_words(int unsigned row, ref bit [31:0] words[$]);
-    ils_kernel_pkg::kernel_input_t lane_words[];
-    bit [31:0]                     low;
+    ils_kernel_pkg::kernel_input_t        lane_words[];
+    bit                            [31:0] low;
     kernel.row_inputs(cases, row, lane_words);
     low = input_low(row);
     words.delete();
     for (int unsigned i = 0; i < TB_LANES * ils_stream_kernel_pkg::STREAM_INPUT_STRIDE; i++) begin
-      bit [31:0] address;
+      bit          [31:0] address;
+      int unsigned        lane;
+      int unsigned        entry;
       address = low + 4 * i;
-      words.push_back(
-          lane_words[dmem_lane_of(address)][dmem_addr32_of(address)-kernel.input_address(row)]);
+      lane    = dmem_lane_of(address);
+      entry   = dmem_addr32_of(address) - kernel.input_address(row);
+      words.push_back(lane_words[lane][entry]);
     end
+  endfunction
+
+  function bit whole_beats();
+    bit [31:0] input_bytes;
+    bit [31:0] output_bytes;
+    input_bytes  = TB_LANES * ils_stream_kernel_pkg::STREAM_INPUT_STRIDE * 4;
+    output_bytes = TB_LANES * ils_stream_kernel_pkg::STREAM_OUTPUT_STRIDE * 4;
+    if (input_bytes % TB_AXI_BYTES != 0 || output_bytes % TB_AXI_BYTES != 0) return 1'b0;
+    for (int unsigned row = 0; row < kernel.ring_rows; row++)
+    if (input_low(row) % TB_AXI_BYTES != 0 || output_low(row) % TB_AXI_BYTES != 0) return 1'b0;
+    return 1'b1;
   endfunction
 
   // Full-beat INCR bursts over an aligned span, split at 4 KiB
   function void span_bursts(bit write, bit [31:0] low, int unsigned beats, ref ils_axi_txn txns[$]);
-    bit [31:0] cursor;
-    int unsigned left;
+    bit          [31:0] cursor;
+    int unsigned        left;
     txns.delete();
     cursor = low;
     left   = beats;
@@ -170,24 +187,27 @@ class ils_test_stream extends ils_tb_test;
         count++;
         if (((cursor + count * TB_AXI_BYTES) % 4096) == 0) break;
       end
-      txns.push_back(env.axi.make(write, cursor, count, $clog2(TB_AXI_BYTES), AXI_BURST_INCR,
-                                  rng.below(16)));
+      txns.push_back(env.axi.make(
+                     write, cursor, count, $clog2(TB_AXI_BYTES), AXI_BURST_INCR, rng.below(16)));
       cursor += count * TB_AXI_BYTES;
       left -= count;
     end
   endfunction
 
   function void post_input(int unsigned row);
-    bit         [31:0] words [$];
-    ils_axi_txn        txns  [$];
-    int unsigned       index;
+    bit          [31:0] words [$];
+    ils_axi_txn         txns  [$];
+    int unsigned        index;
     input_words(row, words);
     span_bursts(1'b1, input_low(row), words.size() * 4 / TB_AXI_BYTES, txns);
     index = 0;
     foreach (txns[t]) begin
       for (int unsigned beat = 0; beat <= txns[t].len; beat++) begin
         axi_data_t data;
-        for (int unsigned unit = 0; unit < TB_AXI_BYTES / 4; unit++) data[unit*32+:32] = words[index++];
+        for (int unsigned unit = 0; unit < TB_AXI_BYTES / 4; unit++) begin
+          data[unit*32+:32] = words[index];
+          index++;
+        end
         txns[t].data.push_back(data);
         txns[t].strb.push_back('1);
       end
@@ -242,11 +262,14 @@ class ils_test_stream extends ils_tb_test;
         post_input(rows_written);
         rows_written++;
       end
+      if (rows_written < kernel.rows && rows_written == rows_drained + kernel.ring_rows)
+        ring_full_cycles++;
       while (write_txns.size() != 0 && write_txns[0].done) begin
         int unsigned row;
         row = write_rows.pop_front();
         if (write_txns[0].lost || write_txns[0].bresp !== AXI_RESP_OKAY)
-          ils_tb_log::error($sformatf("row %0d: input burst answered %b", row, write_txns[0].bresp));
+          ils_tb_log::error($sformatf("row %0d: input burst answered %b", row, write_txns[0].bresp
+                            ));
         void'(write_txns.pop_front());
         if (write_rows.size() == 0 || write_rows[0] != row) rows_accepted = row + 1;
       end
@@ -317,8 +340,12 @@ class ils_test_stream extends ils_tb_test;
     end
     core_running = 1'b0;
     if (!env.axil_vif.irq) begin
-      ils_tb_log::error($sformatf("no interrupt within %0d cycles, %0d rows posted, %0d finished",
-                                  waited, rows_posted, rows_finished));
+      ils_tb_log::error($sformatf(
+                        "no interrupt within %0d cycles, %0d rows posted, %0d finished",
+                        waited,
+                        rows_posted,
+                        rows_finished
+                        ));
       host_abort = 1'b1;
       return;
     end
@@ -363,11 +390,13 @@ class ils_test_stream extends ils_tb_test;
       int unsigned earlier;
       bit          acted;
       earlier = model.issues.size();
-      code   = model.run(model_limit - issued);
+      code    = model.run(model_limit - issued);
       issued += model.issues.size() - earlier;
       if (code != ils_model_pkg::STEP_BLOCKED) break;
       acted = 1'b0;
-      while (model.sem_value(ils_stream_kernel_pkg::SEM_OUTPUT) > 0 && drained < posted) begin
+      while (model.sem_value(
+        ils_stream_kernel_pkg::SEM_OUTPUT
+      ) > 0 && drained < posted) begin
         model_drain(drained);
         model.sem_host_sub(ils_stream_kernel_pkg::SEM_OUTPUT, 1);
         drained++;
@@ -385,7 +414,9 @@ class ils_test_stream extends ils_tb_test;
         break;
       end
     end
-    while (model.sem_value(ils_stream_kernel_pkg::SEM_OUTPUT) > 0 && drained < posted) begin
+    while (model.sem_value(
+      ils_stream_kernel_pkg::SEM_OUTPUT
+    ) > 0 && drained < posted) begin
       model_drain(drained);
       model.sem_host_sub(ils_stream_kernel_pkg::SEM_OUTPUT, 1);
       drained++;
@@ -453,7 +484,9 @@ class ils_test_stream extends ils_tb_test;
     value   = longint'({high, low});
     problem = "";
     if (low_resp !== AXI_RESP_OKAY || high_resp !== AXI_RESP_OKAY)
-      problem = $sformatf("answered %b and %b", low_resp, high_resp);
+      problem = (low_resp === AXI_RESP_SLVERR) ? "answers SLVERR" : $sformatf(
+        "answers %b and %b", low_resp, high_resp
+      );
     else if (value == 0) problem = "reads zero";
   endtask
 
@@ -483,22 +516,11 @@ class ils_test_stream extends ils_tb_test;
 
     $display("%s %0d matrices, %0d lane rows, %0d ring rows, II %0d, %0d bundles", label,
              cases.size(), kernel.rows, kernel.ring_rows, kernel.ii, kernel.program_length);
-    $display("%s host AXI4 address delay up to %0d, W gap up to %0d, BREADY %0d%%, RREADY %0d%%",
-             label, env.axi.address_delay_max, env.axi.beat_gap_max, env.axi.bready_percent,
-             env.axi.rready_percent);
+    $display(
+      "%s %s host, AXI4 address delay up to %0d, W gap up to %0d, BREADY %0d%%, RREADY %0d%%, ring full in %0d cycles",
+      label, slow_host ? "slow" : "fast", env.axi.address_delay_max, env.axi.beat_gap_max,
+      env.axi.bready_percent, env.axi.rready_percent, ring_full_cycles);
     $display("%s %s", label, env.counters_text(counters));
-    $display("%s %s %0.2f cycles per inversion (target %0.1f): %s", label, STREAM_BUILD_NAME,
-             per_inversion, STREAM_CYCLES_REQUIRED, verdict(
-             per_inversion <= STREAM_CYCLES_REQUIRED));
-    $display("%s %s %0.1f%% compute-slot utilization (target %0.0f%%): %s", label,
-             STREAM_BUILD_NAME, 100.0 * compute_use, 100.0 * STREAM_COMPUTE_REQUIRED, verdict(
-             compute_use >= STREAM_COMPUTE_REQUIRED));
-    if (read_problem == "")
-      $display("%s %s %0.1f%% read-channel utilization (READ_BEATS %0d, WRITE_BEATS %0d)", label,
-               STREAM_BUILD_NAME, 100.0 * read_use, read_beats, write_beats);
-    else
-      $display("%s %s read-channel utilization pending, READ_BEATS %s (testbench count %0.1f%%)",
-               label, STREAM_BUILD_NAME, read_problem, 100.0 * bench_read_use);
 
     // beat counters against the testbench count, once they are present
     if (read_problem == "" && (read_beats > run_read_beats + STREAM_BEAT_SLACK ||
@@ -509,6 +531,36 @@ class ils_test_stream extends ils_tb_test;
                                 write_beats + STREAM_BEAT_SLACK < run_write_beats))
       ils_tb_log::error($sformatf(
                         "WRITE_BEATS %0d, testbench counted %0d", write_beats, run_write_beats));
+
+    // A slow host sets the pace, so its run gives no throughput figure
+    if (slow_host) begin
+      $display("%s %s %0.2f cycles per inversion with a slow host (no target)", label,
+               STREAM_BUILD_NAME, per_inversion);
+    end else begin
+      $display("%s %s %0.2f cycles per inversion (target %0.1f): %s", label, STREAM_BUILD_NAME,
+               per_inversion, STREAM_CYCLES_REQUIRED, verdict(
+               per_inversion <= STREAM_CYCLES_REQUIRED));
+      $display("%s %s %0.1f%% compute-slot utilization (target %0.0f%%): %s", label,
+               STREAM_BUILD_NAME, 100.0 * compute_use, 100.0 * STREAM_COMPUTE_REQUIRED, verdict(
+               compute_use >= STREAM_COMPUTE_REQUIRED));
+    end
+    if (read_problem == "")
+      $display(
+        "%s %s %0.1f%% read-channel utilization (READ_BEATS %0d, WRITE_BEATS %0d)",
+        label,
+        STREAM_BUILD_NAME,
+        100.0 * read_use,
+        read_beats,
+        write_beats
+      );
+    else
+      $display(
+        "%s %s read-channel utilization pending, READ_BEATS %s (testbench count %0.1f%%)",
+        label,
+        STREAM_BUILD_NAME,
+        read_problem,
+        100.0 * bench_read_use
+      );
   endtask
 
   // ---------------------------------------------------------------------------
@@ -556,8 +608,7 @@ class ils_test_stream extends ils_tb_test;
     end
     ils_tb_log::info($sformatf("%s", kernel.schedule_summary()));
     ils_tb_log::info($sformatf("%s", kernel.layout_summary()));
-    if (input_low(1) % TB_AXI_BYTES != 0 || output_low(1) % TB_AXI_BYTES != 0 ||
-        (TB_LANES * ils_stream_kernel_pkg::STREAM_INPUT_STRIDE * 4) % TB_AXI_BYTES != 0) begin
+    if (!whole_beats()) begin
       ils_tb_log::error("ring rows are not whole AXI4 beats");
       return;
     end
@@ -571,11 +622,21 @@ class ils_test_stream extends ils_tb_test;
     run_stream_model();
     if (model_result != ils_model_pkg::STEP_DONE) return;
 
-    // host with random gaps on its own side of every channel
-    env.axi.address_delay_max = rng.range(0, 2);
-    env.axi.beat_gap_max      = rng.range(0, 1);
-    env.axi.bready_percent    = rng.range(80, 100);
-    env.axi.rready_percent    = rng.range(80, 100);
+    // Host with random gaps on its own side of every channel. Odd seeds
+    // give the figures and keep the host near full rate, even seeds slow it
+    // down until the core waits on its semaphores.
+    slow_host = seed[0] == 1'b0;
+    if (slow_host) begin
+      env.axi.address_delay_max = rng.range(2, 6);
+      env.axi.beat_gap_max      = rng.range(2, 4);
+      env.axi.bready_percent    = rng.range(30, 60);
+      env.axi.rready_percent    = rng.range(30, 60);
+    end else begin
+      env.axi.address_delay_max = rng.range(0, 2);
+      env.axi.beat_gap_max      = rng.range(0, 1);
+      env.axi.bready_percent    = rng.range(80, 100);
+      env.axi.rready_percent    = rng.range(80, 100);
+    end
     env.load_program(code);
 
     // core and host together

@@ -55,6 +55,7 @@ TB_DIRECTED := \
 TB_TESTS_small := \
   kernel:1 \
   stream:1 \
+  stream:2 \
   $(addsuffix :1,$(TB_DIRECTED)) \
   $(addprefix random:,1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16) \
   $(addprefix random_quiet:,101 102 103 104) \
