@@ -7,6 +7,7 @@ TB_RTL_F    ?= rtl/ils_vdsp.f
 TB_CHECK_F  ?= rtl/ils_vdsp_checkers.f
 TB_JOBS     ?= $(shell nproc)
 TB_TIMEOUT  ?= 1800
+TB_COVERAGE := $(if $(filter 1,$(COVERAGE)),_coverage)
 PYTHON      ?= python3
 
 TB_KERNEL_CASES := dv/tests/cases/mmse_gram_1024.txt
@@ -49,7 +50,8 @@ TB_DIRECTED := \
   smoke selfcheck loop_counts loop_end_last fetch_end loop_stall loop_pointer nested_loops \
   register_count zero_inner modulo lane_offset fp_specials f16_overflow permute stalled_end \
   end_last faults halt_step halt_abort breakpoint start_ignored semaphore_host axi_contention \
-  rready_low axi_strobes pmem_strobes axi_decerr pmem_running reset_traffic
+  rready_low axi_strobes pmem_strobes axi_decerr pmem_running reset_traffic \
+  cover_pairs cover_run_control
 
 # The kernel run is the longest, so it goes first.
 TB_TESTS_small := \
@@ -74,17 +76,17 @@ TB_TESTS_large := \
 .PHONY: test-top-small test-top-large
 
 # The RTL checkers bind themselves, so their list goes in with the design.
-$(BUILD)/top_%/Vils_tb_top: $(TB_RTL_F) $(TB_CHECK_F) $(TB_RTL) $(TB_SOURCES) $(TB_HEADERS) \
+$(BUILD)/top_%$(TB_COVERAGE)/Vils_tb_top: $(TB_RTL_F) $(TB_CHECK_F) $(TB_RTL) $(TB_SOURCES) $(TB_HEADERS) \
                             $(TB_DIR)/tb.mk
-	@mkdir -p $(BUILD)/top_$*
+	@mkdir -p $(@D)
 	MAKEFLAGS= $(VERILATOR) $(TB_VFLAGS) $(TB_DEFINES_$*) -f $(TB_RTL_F) -f $(TB_CHECK_F) \
-	  $(TB_SOURCES) \
-	  -Mdir $(BUILD)/top_$*/obj -o ../Vils_tb_top > $(BUILD)/top_$*/build.log 2>&1 || \
-	  { tail -40 $(BUILD)/top_$*/build.log; exit 1; }
+	  $(TB_SOURCES) $(call coverage_tb_flags,top_$*) \
+	  -Mdir $(@D)/obj -o ../Vils_tb_top > $(@D)/build.log 2>&1 || \
+	  { tail -40 $(@D)/build.log; exit 1; }
 
 test-top-small test-top-large: test-top-%:
-	@$(MAKE) --no-print-directory $(BUILD)/top_$*/Vils_tb_top || \
+	@$(MAKE) --no-print-directory $(BUILD)/top_$*$(TB_COVERAGE)/Vils_tb_top || \
 	  { echo "FAIL build top_$*"; echo "0 passed, 1 failed"; exit 1; }
 	@TB_TARGET=$@ TB_PYTHON="$(PYTHON)" TB_KERNEL_CASES=$(TB_KERNEL_CASES) \
 	  TB_KERNEL_CHECK=$(TB_KERNEL_CHECK) \
-	  bash $(TB_DIR)/ils_tb_run.sh $(BUILD)/top_$* $(TB_JOBS) $(TB_TIMEOUT) $(TB_TESTS_$*)
+	  bash $(TB_DIR)/ils_tb_run.sh $(BUILD)/top_$*$(TB_COVERAGE) $(TB_JOBS) $(TB_TIMEOUT) $(TB_TESTS_$*)

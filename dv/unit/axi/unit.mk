@@ -2,7 +2,7 @@
 # unit.mk : Host access, data memory and load-store testbenches and lint
 # =============================================================================
 
-AXI_BUILD   := $(BUILD)/axi
+AXI_BUILD   := $(BUILD)/axi$(if $(filter 1,$(COVERAGE)),_coverage)
 AXI_SEED    ?= 1
 AXI_CONFIGS := large small formal
 LSU_CONFIGS := large small
@@ -58,13 +58,13 @@ AXI_RUNS := $(addprefix axi_,$(AXI_CONFIGS)) $(addprefix lsu_,$(LSU_CONFIGS))
 
 $(AXI_BUILD)/axi_%/Vtb: $(AXI_RTL) $(AXI_TB) $(AXI_TB_INC)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(AXI_VFLAGS) --top-module ils_axi_tb $(call axi_params,$*) \
+	$(VERILATOR) $(AXI_VFLAGS) $(COVERAGE_VFLAGS) --top-module ils_axi_tb $(call axi_params,$*) \
 	  --Mdir $(@D)/obj -o ../Vtb $(AXI_RTL) $(AXI_TB) > $(@D)/build.log 2>&1 \
 	  || (cat $(@D)/build.log; exit 1)
 
 $(AXI_BUILD)/lsu_%/Vtb: $(LSU_RTL) $(LSU_TB)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(AXI_VFLAGS) --top-module ils_lsu_tb -GDMEM_WORDS=$(call axi_param,$*,2) \
+	$(VERILATOR) $(AXI_VFLAGS) $(COVERAGE_VFLAGS) --top-module ils_lsu_tb -GDMEM_WORDS=$(call axi_param,$*,2) \
 	  --Mdir $(@D)/obj -o ../Vtb $(LSU_RTL) $(LSU_TB) > $(@D)/build.log 2>&1 \
 	  || (cat $(@D)/build.log; exit 1)
 
@@ -81,7 +81,7 @@ test-axi: $(foreach run,$(AXI_RUNS),$(AXI_BUILD)/$(run)/Vtb)
 	@passed=0; failed=0; \
 	for run in $(AXI_RUNS); do \
 	  dir=$(AXI_BUILD)/$$run; \
-	  timeout 1800 $$dir/Vtb $(AXI_RUN_FLAGS) > $$dir/sim.log 2>&1; status=$$?; \
+	  timeout 1800 $$dir/Vtb $(AXI_RUN_FLAGS) $(call coverage_file,$$run) > $$dir/sim.log 2>&1; status=$$?; \
 	  summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$dir/sim.log | tail -n 1); \
 	  grep -E '^(FAIL|ERROR|%Error)' $$dir/sim.log | head -n 20; \
 	  if [ $$status -ne 0 ] || [ -z "$$summary" ]; then \
@@ -94,7 +94,7 @@ test-axi: $(foreach run,$(AXI_RUNS),$(AXI_BUILD)/$(run)/Vtb)
 	  fi; \
 	done; \
 	dir=$(AXI_BUILD)/axi_small; \
-	timeout 1800 $$dir/Vtb $(AXI_RUN_FLAGS) +ignore_withhold > $$dir/starve.log 2>&1; \
+	timeout 1800 $$dir/Vtb $(AXI_RUN_FLAGS) +ignore_withhold $(call coverage_file,axi_starve) > $$dir/starve.log 2>&1; \
 	if grep -q '$(AXI_STARVE_TEXT)' $$dir/starve.log; then \
 	  echo "starvation: wait bound assertion fired"; \
 	  passed=$$((passed + 1)); \

@@ -2,7 +2,7 @@
 # unit.mk : Complex MAC unit test and lint targets
 # =============================================================================
 
-CMAC_BUILD   := $(BUILD)/cmac
+CMAC_BUILD   := $(BUILD)/cmac$(if $(filter 1,$(COVERAGE)),_coverage)
 CMAC_SEED    ?= 1
 CMAC_JOBS    ?= $(shell nproc 2>/dev/null || echo 2)
 CMAC_PYTHON  := $(or $(PYTHON),python3)
@@ -33,12 +33,12 @@ lint-cmac:
 test-cmac:
 	mkdir -p $(CMAC_BUILD)
 	$(CMAC_PYTHON) dv/scripts/gen_fma_vectors.py $(CMAC_BUILD) --seed $(CMAC_SEED) --jobs $(CMAC_JOBS)
-	$(VERILATOR) $(CMAC_VFLAGS) -Mdir $(CMAC_BUILD)/obj \
+	$(VERILATOR) $(CMAC_VFLAGS) $(COVERAGE_VFLAGS) -Mdir $(CMAC_BUILD)/obj \
 	  $(CMAC_RTL) $(CMAC_CHECKER) $(CMAC_TB) > $(CMAC_BUILD)/build.log 2>&1 \
 	  || { tail -n 40 $(CMAC_BUILD)/build.log; echo "0 passed, 1 failed"; exit 1; }
 	@status=0; \
 	$(CMAC_BUILD)/obj/Vtb_cmac +vectors=$(CMAC_BUILD)/cmac_vectors.hex +seed=$(CMAC_SEED) \
-	  +verilator+rand+reset+2 +verilator+seed+$(CMAC_SEED) > $(CMAC_BUILD)/sim.log 2>&1 || status=$$?; \
+	  +verilator+rand+reset+2 +verilator+seed+$(CMAC_SEED) $(call coverage_file,cmac) > $(CMAC_BUILD)/sim.log 2>&1 || status=$$?; \
 	grep -E 'MISMATCH|Error|Assertion|^  (result|expect)' $(CMAC_BUILD)/sim.log | head -n 60; \
 	grep -E '^(loaded|issued) ' $(CMAC_BUILD)/sim.log; \
 	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(CMAC_BUILD)/sim.log | tail -n 1); \

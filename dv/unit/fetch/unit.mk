@@ -2,7 +2,7 @@
 # unit.mk : Fetch and host control testbenches
 # =============================================================================
 
-FETCH_BUILD  := $(BUILD)/fetch
+FETCH_BUILD  := $(BUILD)/fetch$(if $(filter 1,$(COVERAGE)),_coverage)
 FETCH_WIDTHS := 512 128
 FETCH_SEED   ?= 1
 FETCH_RANDOM ?= 1000
@@ -49,12 +49,12 @@ FETCH_HOST_RTL := rtl/ils_pkg.sv \
 
 $(FETCH_BUILD)/w%/Vils_fetch_tb: $(FETCH_RTL) $(FETCH_TB)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(FETCH_VFLAGS) -GAXI_DATA_W=$* --Mdir $(@D)/obj -o ../Vils_fetch_tb \
+	$(VERILATOR) $(FETCH_VFLAGS) $(COVERAGE_VFLAGS) -GAXI_DATA_W=$* --Mdir $(@D)/obj -o ../Vils_fetch_tb \
 	  $(FETCH_RTL) $(FETCH_TB) > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 $(FETCH_BUILD)/host%/Vils_host_tb: $(FETCH_HOST_RTL) $(FETCH_HOST_TB)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(FETCH_HOST_VFLAGS) -GLANES=$* --Mdir $(@D)/obj -o ../Vils_host_tb \
+	$(VERILATOR) $(FETCH_HOST_VFLAGS) $(COVERAGE_VFLAGS) -GLANES=$* --Mdir $(@D)/obj -o ../Vils_host_tb \
 	  $(FETCH_HOST_RTL) $(FETCH_HOST_TB) > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 # =============================================================================
@@ -76,7 +76,7 @@ test-fetch:
 	@passed=0; failed=0; \
 	for run in $(FETCH_RUNS); do \
 	  dir=$(FETCH_BUILD)/$$(dirname $$run); \
-	  timeout 600 $(FETCH_BUILD)/$$run $(FETCH_RUN_FLAGS) > $$dir/sim.log 2>&1; status=$$?; \
+	  timeout 600 $(FETCH_BUILD)/$$run $(FETCH_RUN_FLAGS) $(call coverage_file,fetch_$$(dirname $$run)) > $$dir/sim.log 2>&1; status=$$?; \
 	  summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$dir/sim.log | tail -n 1); \
 	  grep -E '^FAIL|Assertion failed|%Error' $$dir/sim.log | head -20; \
 	  if [ $$status -ne 0 ] || [ -z "$$summary" ]; then \

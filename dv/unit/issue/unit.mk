@@ -2,7 +2,7 @@
 # unit.mk : Decode and issue unit testbench
 # =============================================================================
 
-ISSUE_BUILD := $(BUILD)/issue
+ISSUE_BUILD := $(BUILD)/issue$(if $(filter 1,$(COVERAGE)),_coverage)
 ISSUE_LANES := 16 4 2
 
 ISSUE_RTL := rtl/ils_pkg.sv \
@@ -25,7 +25,7 @@ ISSUE_FLAGS := --binary --timing --assert -j 0 \
 
 $(ISSUE_BUILD)/lanes%/Vtb_issue: $(ISSUE_RTL) $(ISSUE_TB) dv/unit/issue/unit.mk
 	@mkdir -p $(ISSUE_BUILD)
-	$(VERILATOR) $(ISSUE_FLAGS) -GLANES=$* --Mdir $(ISSUE_BUILD)/lanes$* -o Vtb_issue \
+	$(VERILATOR) $(ISSUE_FLAGS) $(COVERAGE_VFLAGS) -GLANES=$* --Mdir $(ISSUE_BUILD)/lanes$* -o Vtb_issue \
 	  $(ISSUE_RTL) $(ISSUE_TB) > $(ISSUE_BUILD)/build_lanes$*.log 2>&1 \
 	  || (tail -n 40 $(ISSUE_BUILD)/build_lanes$*.log; exit 1)
 
@@ -35,6 +35,7 @@ test-issue: $(foreach lanes,$(ISSUE_LANES),$(ISSUE_BUILD)/lanes$(lanes)/Vtb_issu
 	for lanes in $(ISSUE_LANES); do \
 	  log=$(ISSUE_BUILD)/lanes$$lanes/run.log; \
 	  $(ISSUE_BUILD)/lanes$$lanes/Vtb_issue +verilator+rand+reset+2 +verilator+seed+7 \
+	    $(call coverage_file,issue_lanes$$lanes) \
 	    > $$log 2>&1 || echo "LANES=$$lanes: simulation exited with an error"; \
 	  grep -E '^(FAIL|  error)' $$log | sed "s/^/[LANES=$$lanes] /" | head -n 60; \
 	  summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \

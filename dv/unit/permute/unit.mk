@@ -2,7 +2,7 @@
 # unit.mk : Permute unit testbench and lint targets
 # =============================================================================
 
-PERMUTE_BUILD := $(BUILD)/permute
+PERMUTE_BUILD := $(BUILD)/permute$(if $(filter 1,$(COVERAGE)),_coverage)
 PERMUTE_LANES := 16 4 2
 PERMUTE_SEED  ?= 1
 
@@ -37,7 +37,7 @@ PERMUTE_LINT_RTL := $(PERMUTE_RTL) \
 
 $(PERMUTE_BUILD)/lanes%/Vtb_permute: $(PERMUTE_RTL) $(PERMUTE_TB)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(PERMUTE_VFLAGS) -GLANES=$* --Mdir $(@D)/obj -o ../Vtb_permute \
+	$(VERILATOR) $(PERMUTE_VFLAGS) $(COVERAGE_VFLAGS) -GLANES=$* --Mdir $(@D)/obj -o ../Vtb_permute \
 	  $(PERMUTE_RTL) $(PERMUTE_TB) > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
 
 $(PERMUTE_BUILD)/lanes%/vectors.txt: $(PERMUTE_GEN)
@@ -65,6 +65,7 @@ test-permute: $(PERMUTE_INPUTS)
 	for lanes in $(PERMUTE_LANES); do \
 	  dir=$(PERMUTE_BUILD)/lanes$$lanes; \
 	  timeout 600 $$dir/Vtb_permute +vectors=$$dir/vectors.txt $(PERMUTE_RUN_FLAGS) \
+	    $(call coverage_file,permute_lanes$$lanes) \
 	    > $$dir/sim.log 2>&1; status=$$?; \
 	  summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$dir/sim.log | tail -n 1); \
 	  grep '^FAIL' $$dir/sim.log; \
@@ -77,6 +78,7 @@ test-permute: $(PERMUTE_INPUTS)
 	    failed=$$((failed + $$(echo "$$summary" | cut -d' ' -f3))); \
 	  fi; \
 	  timeout 600 $$dir/Vtb_permute +vectors=$$dir/collision.txt $(PERMUTE_RUN_FLAGS) \
+	    $(call coverage_file,permute_collision_lanes$$lanes) \
 	    > $$dir/collision.log 2>&1; \
 	  if grep -q '$(PERMUTE_COLLISION_TEXT)' $$dir/collision.log; then \
 	    echo "lanes $$lanes: collision assertion fired"; \

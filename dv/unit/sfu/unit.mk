@@ -2,7 +2,7 @@
 # unit.mk : Special-function unit tests
 # =============================================================================
 
-SFU_BUILD   := $(BUILD)/sfu
+SFU_BUILD   := $(BUILD)/sfu$(if $(filter 1,$(COVERAGE)),_coverage)
 SFU_PYTHON  ?= python3
 SFU_SEED    ?= 1
 SFU_COUNT   ?= 1000000
@@ -95,12 +95,12 @@ $(SFU_BUILD)/vectors/vectors.lst: $(SFU_REF)
 
 $(SFU_SIM): $(SFU_RTL) $(SFU_CHECKER) $(SFU_TB)
 	@mkdir -p $(SFU_BUILD)/obj
-	$(VERILATOR) $(SFU_VFLAGS) -Mdir $(SFU_BUILD)/obj $(SFU_RTL) $(SFU_CHECKER) $(SFU_TB) \
+	$(VERILATOR) $(SFU_VFLAGS) $(COVERAGE_VFLAGS) -Mdir $(SFU_BUILD)/obj $(SFU_RTL) $(SFU_CHECKER) $(SFU_TB) \
 	  > $(SFU_BUILD)/build.log 2>&1 || (tail -40 $(SFU_BUILD)/build.log; exit 1)
 
 sfu-sim-log: $(SFU_BUILD)/vectors/vectors.lst $(SFU_SIM)
 	@$(SFU_SIM) +vectors=$(SFU_BUILD)/vectors/vectors.lst +idle=$(SFU_IDLE) \
-	  +verilator+rand+reset+2 +verilator+seed+$(SFU_SEED) 2>&1 | tee $(SFU_BUILD)/sim.log
+	  +verilator+rand+reset+2 +verilator+seed+$(SFU_SEED) $(call coverage_file,sfu) 2>&1 | tee $(SFU_BUILD)/sim.log
 
 sfu-accuracy-log:
 	@$(SFU_PYTHON) $(SFU_REF) accuracy --target $(SFU_TARGET) 2>&1 | tee $(SFU_BUILD)/accuracy.log
