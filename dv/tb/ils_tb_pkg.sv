@@ -39,6 +39,7 @@ package ils_tb_pkg;
   `include "ils_tb_traffic.svh"
   `include "ils_tb_directed.svh"
   `include "ils_tb_kernel.svh"
+  `include "ils_tb_cover_tests.svh"
   `include "ils_tb_tests.svh"
 
 endpackage

@@ -1,0 +1,224 @@
+// =============================================================================
+// ils_tb_cover_tests.svh : Directed tests for test plan cover points
+// =============================================================================
+
+// every producer and consumer class at every issue distance up to the
+// producer latency, then late writes and address rings
+class ils_test_cover_pairs extends ils_tb_directed;
+  localparam int unsigned FIRST_SOURCE = 8;
+  localparam int unsigned FIRST_RESULT = 20;
+  localparam int unsigned ROTATION = 12;
+  localparam int unsigned CLASS_LATENCY[5] = '{
+    LAT_LS,
+    LAT_CMAC,
+    LAT_SFU,
+    LAT_PERM_XCHG,
+    LAT_PERM_RED
+  };
+
+  int unsigned source_index = 0;
+  int unsigned result_index = 0;
+
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  function int unsigned next_source();
+    source_index = (source_index + 1) % ROTATION;
+    return FIRST_SOURCE + source_index;
+  endfunction
+
+  function int unsigned next_result();
+    result_index = (result_index + 1) % ROTATION;
+    return FIRST_RESULT + result_index;
+  endfunction
+
+  // writes register t: load-store, compute, special function, exchange, reduction
+  function void producer(int unsigned class_code, int unsigned t, ref bit [31:0] slots[4]);
+    case (class_code)
+      0:       slots[1] = asm::mem(L_LD64, t, 7, AMODE_OFFSET, 0);
+      1:       slots[2] = add(t, 0, 1);
+      2:       slots[3] = asm::cop(C_RCP, t, 0);
+      3:       slots[3] = asm::cop(C_BCAST, t, 0, 0);
+      default: slots[3] = asm::cop(C_RED, t, 0);
+    endcase
+  endfunction
+
+  // reads register t into u, in the slot its class uses
+  function void consumer(int unsigned class_code, int unsigned t, int unsigned u, bit slot0_busy,
+                         ref bit [31:0] slots[4]);
+    case (class_code)
+      0:       slots[1] = asm::mem(L_ST64, t, 6, AMODE_OFFSET, 0);
+      1:       if (slot0_busy) slots[3] = mul(u, t, 1);
+ else slots[2] = mul(u, t, 1);
+      2:       slots[3] = asm::cop(C_RCP, u, t);
+      3:       slots[3] = asm::cop(C_BFLY, u, t, 0, .sub(0));
+      default: slots[3] = asm::cop(C_RED, u, t);
+    endcase
+  endfunction
+
+  // One bundle holds both. A slot that both need is given one operation
+  // that reads and writes t.
+  function bit same_bundle(int unsigned from, int unsigned to, int unsigned t, int unsigned u,
+                           ref bit [31:0] slots[4]);
+    foreach (slots[i]) slots[i] = '0;
+    if (from == 0 && to == 0) begin
+      slots[1] = asm::vmov(t, t);
+      return 1'b1;
+    end
+    if (from >= 2 && to >= 2) begin
+      if (from != to) return 1'b0;
+      case (from)
+        2:       slots[3] = asm::cop(C_RCP, t, t);
+        3:       slots[3] = asm::cop(C_BCAST, t, t, 0);
+        default: slots[3] = asm::cop(C_RED, t, t);
+      endcase
+      return 1'b1;
+    end
+    producer(from, t, slots);
+    consumer(to, t, u, from == 1, slots);
+    return 1'b1;
+  endfunction
+
+  function void emit_slots(bit [31:0] slots[4]);
+    void'(code.emit(slots[0], slots[1], slots[2], slots[3]));
+  endfunction
+
+  function void emit_pairs();
+    bit [31:0] slots[4];
+    for (int unsigned from = 0; from < 5; from ++)
+    for (int unsigned to = 0; to < 5; to++)
+    for (int unsigned distance = 0; distance <= CLASS_LATENCY[from]; distance++) begin
+      int unsigned t;
+      int unsigned u;
+      t = next_source();
+      u = next_result();
+      if (distance == 0) begin
+        if (same_bundle(from, to, t, u, slots)) emit_slots(slots);
+        continue;
+      end
+      foreach (slots[i]) slots[i] = '0;
+      producer(from, t, slots);
+      emit_slots(slots);
+      code.nops(distance - 1);
+      foreach (slots[i]) slots[i] = '0;
+      consumer(to, t, u, 1'b0, slots);
+      emit_slots(slots);
+    end
+  endfunction
+
+  // writes that would land with or before an earlier write to one register
+  function void emit_late_writes();
+    for (int unsigned gap = 5; gap <= 6; gap++) begin
+      void'(code.emit(.c1(asm::cop(C_RED, 30, 0))));
+      code.nops(gap - 1);
+      void'(code.emit(.c0(add(30, 0, 1))));
+      code.nops(LAT_PERM_RED);
+      void'(code.emit(.c1(asm::cop(C_RCP, 0, 0, .dst_acc(1'b1)))));
+      code.nops(gap - 1);
+      void'(code.emit(.c1(asm::cop(C_BCAST, 0, 0, 0, .dst_acc(1'b1)))));
+      code.nops(LAT_SFU);
+    end
+  endfunction
+
+  // ring [8, 16) with every mode wrapping up and down
+  function void emit_rings();
+    void'(code.emit(asm::seta(5, AFIELD_MBASE, 8)));
+    void'(code.emit(asm::seta(5, AFIELD_MLEN, 8)));
+    void'(code.emit(asm::seta(5, AFIELD_PTR, 12)));
+    void'(code.emit(.ls(asm::mem(L_LD64, 2, 5, AMODE_OFFSET, 6))));
+    void'(code.emit(.ls(asm::mem(L_LD64, 3, 5, AMODE_OFFSET, -6))));
+    void'(code.emit(.ls(asm::mem(L_LD64, 4, 5, AMODE_POSTIMM, 4))));
+    void'(code.emit(.ls(asm::mem(L_LD64, 5, 5, AMODE_POSTIMM, -2))));
+    void'(code.emit(asm::seta(5, AFIELD_STEP, 3)));
+    void'(code.emit(.ls(asm::mem(L_LD64, 6, 5, AMODE_POSTSTEP))));
+    void'(code.emit(asm::seta(5, AFIELD_STEP, 16'hFFFD)));
+    void'(code.emit(.ls(asm::mem(L_LD64, 7, 5, AMODE_POSTSTEP))));
+    code.nops(LAT_LS);
+    for (int unsigned v = 2; v < 8; v++) void'(code.emit(.ls(store_next(v))));
+  endfunction
+
+  virtual task body();
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    emit_load_inputs(2);
+    emit_output_pointer();
+    void'(code.emit(asm::seta(7, AFIELD_PTR, input_base)));
+    emit_pairs();
+    emit_late_writes();
+    emit_output_pointer(2);
+    emit_rings();
+    void'(code.emit(asm::end_op()));
+    if (code.cursor > PMEM_DEPTH) ils_tb_log::error("program does not fit");
+    execute();
+    env.check_dmem(model);
+  endtask
+endclass
+
+// every run-control command in every run state
+class ils_test_cover_run_control extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  // the state is read first, so the command is taken in a known state
+  task ignored(bit [31:0] command, run_state_e state, string when);
+    expect_state(state, {when, ", before"});
+    env.reg_write(REG_CONTROL, command);
+    env.clocks(20);
+    expect_state(state, when);
+  endtask
+
+  task ignore_all_but(bit [31:0] accepted, run_state_e state);
+    bit [31:0] commands[5] = '{CMD_START, CMD_HALT, CMD_RESUME, CMD_STEP, CMD_ABORT};
+    foreach (commands[i])
+      if (commands[i] != accepted)
+        ignored(commands[i], state, $sformatf("command 0x%02x in %s", commands[i], state.name()));
+  endtask
+
+  function void emit_short(bit fault);
+    code = new();
+    emit_load_inputs(4, 0, 1'b0);
+    emit_output_pointer();
+    void'(code.emit(.c0(add(4, 0, 1)), .c1(asm::cop(C_RCP, 5, 2))));
+    void'(code.emit(.ls(store_next(4))));
+    if (fault) code.put(code.cursor, '1);
+    else void'(code.emit(.ls(store_next(5)), .sc(asm::end_op())));
+  endfunction
+
+  virtual task body();
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+
+    // IDLE, then RUNNING and HALTED on a long program
+    ignore_all_but(CMD_START, RUN_IDLE);
+    emit_long_loop(20, 30);
+    prepare_model(1'b1);
+    run_model();
+    load_all();
+    launch();
+    wait_issued(100);
+    ignore_all_but(CMD_HALT, RUN_RUNNING);
+    env.reg_write(REG_CONTROL, CMD_HALT);
+    wait_state(RUN_HALTED);
+    ignored(CMD_START, RUN_HALTED, "START in HALTED");
+    ignored(CMD_HALT, RUN_HALTED, "HALT in HALTED");
+    env.reg_write(REG_CONTROL, CMD_STEP);
+    wait_state(RUN_HALTED);
+    env.reg_write(REG_CONTROL, CMD_RESUME);
+    finish_run();
+    check_run();
+    env.check_dmem(model);
+
+    // DONE, then START into a fault
+    ignore_all_but(CMD_START, RUN_DONE);
+    emit_short(1'b1);
+    execute();
+
+    // FAULTED, then START into a normal end
+    ignore_all_but(CMD_START, RUN_FAULTED);
+    emit_short(1'b0);
+    execute();
+    env.check_dmem(model);
+  endtask
+endclass
