@@ -1,0 +1,222 @@
+================================
+Ilsan-VDSP Verification
+================================
+
+1 Test structure
+================
+
+1.1 Unit testbenches
+--------------------
+
+Each unit has its own testbench that drives the unit's ports and compares
+its outputs with an independent reference. The testbenches are listed below.
+
+.. table:: Unit testbenches
+
+   ================= ================ =====================================================================
+   Make target       Unit             Reference and stimulus
+   ================= ================ =====================================================================
+   ``test-cmac``     Complex MAC      Vectors from SoftFloat in both formats, with special values
+   ``test-sfu``      Special function Bit-exact Python model of the algorithm in the interface
+                                      specification, every binary16 input and 10^6 random binary32 inputs
+   ``test-permute``  Permute unit     Generated broadcast, butterfly and reduction vectors at 2, 4 and 16
+                                      lanes, and one collision that the bound checker must report
+   ``test-axi``      Host access      AXI4 master with a memory model against the slave, arbiter and data
+                                      memory of every build, and the load-store datapath against a cycle
+                                      model
+   ``test-fetch``    Fetch and host   Bundle-sequence model of fetch and loops at both AXI4 widths, and the
+                                      register block with run control at 4 and 16 lanes
+   ``test-issue``    Decode and issue Directed and random bundles at 2, 4 and 16 lanes
+   ================= ================ =====================================================================
+
+Every bound checker of the RTL is compiled into the unit testbench of its
+unit and into the top-level testbench, so an assertion failure fails the
+run.
+
+1.2 Top-level testbench
+-----------------------
+
+The top-level testbench instantiates ``ils_vdsp`` in the small and the large
+build and drives it only through its AXI4 and AXI4-Lite ports. A test loads
+program and data memory through AXI4, starts the core through the
+registers and waits for the interrupt. The same program runs on the
+instruction-level reference model, which is written from the interface
+specification and shares no code with the RTL.
+
+Bound monitors record the issued bundles with their program counters, every
+register-file and accumulator write, every flag contribution and every
+data-memory access of the core. The scoreboard then compares the issue
+order, each write value and its landing cycle against the issue cycle and
+latency, the sticky flags, the semaphores, the counters, the final state and
+the whole data memory with the model. Host port rules (responses held until
+taken, quiet ports during reset) are checked by a bound checker.
+
+1.3 Tests
+---------
+
+Directed tests cover loops, address rings, lane offsets, special values,
+faults, run control, breakpoints, semaphores, AXI4 contention, strobes and
+reset under traffic. Random tests run programs from the constrained-random
+generator with a chosen share of dependent bundles, with or without random
+AXI4 traffic to the part of data memory that the program leaves alone. The
+kernel test runs the MMSE inversion kernel on 1,024 matrices and checks its
+accuracy. The test lists are in the top-level testbench makefile, one run
+per test and seed.
+
+2 Coverage
+==========
+
+2.1 Collection
+--------------
+
+``make test COVERAGE=1`` builds every unit and top-level testbench with
+Verilator line, branch and user coverage, in object folders of its own
+(suffix ``_coverage``), and each run writes its own data file to
+``$(BUILD)/coverage/``. ``make coverage`` merges the files of every expected
+run with ``verilator_coverage`` and checks the figures below. When the
+folder holds no data it first runs ``make test COVERAGE=1``. The target
+fails when an expected data file is missing or cannot be parsed, when a
+figure is below its minimum, or when a cover point of the test plan is not
+hit and not listed as known. CI runs ``make test COVERAGE=1`` followed by
+``make coverage``, so every test runs once.
+
+Line points are kept out of testbench code, while covergroups in the
+testbench are recorded. The reference model checks (``test-model``,
+``test-kernel-model`` and ``test-stream-model``) run no RTL and are built
+without coverage.
+
+2.2 Code coverage
+-----------------
+
+The figures are taken over every file in ``rtl/`` and merged over all unit
+and top-level runs of both builds. A source line counts as hit when any
+statement block that covers it ran. The branches are the arms of ``if`` and
+``else`` and of the conditional operator that Verilator records, and case
+items count as lines. The minimums are given below.
+
+.. table:: Code coverage minimums
+
+   ======== ======= ======================
+   Figure   Minimum Printed by
+   ======== ======= ======================
+   Lines    90 %    ``coverage: lines``
+   Branches 90 %    ``coverage: branches``
+   ======== ======= ======================
+
+Code is left out of the figures only with a reason. The exclusions below
+are listed with their reasons in the coverage exclusion list of the
+verification folder, which the check reads.
+
+.. table:: Code exclusions
+
+   ======================= ==================================================================
+   Files                   Reason
+   ======================= ==================================================================
+   ``rtl/*_checker.sv``    Bound assertion checkers, not synthesized. Their failure arms run
+                           only on a design fault.
+   ``rtl/ils_sfu_seed.sv`` Generated constant table, compared entry by entry with its
+                           generator by ``test-sfu``
+   ======================= ==================================================================
+
+Code that the runs show to be unreachable is removed from the RTL rather
+than excluded.
+
+3 Test plan
+===========
+
+3.1 Sampling
+------------
+
+The covergroups sit in a module bound to ``ils_vdsp`` in the coverage
+builds of the top-level testbench. They sample only what the testbench
+sees: the issued-bundle trace with its program counters, the program image
+rebuilt from the AXI4 writes that were answered OKAY, the AXI4 ports, the
+AXI4-Lite register accesses and the register writes recorded by the bound
+monitors. No RTL signal is read.
+
+Verilator returns zero from ``get_coverage()``, so ``make coverage`` reads
+the bin counts from the merged data file. Every bin of every covergroup
+named in the table below must be hit, except the bins listed as known with
+their reason in the coverage exclusion list.
+
+A distance is counted in issued bundles, where 0 is the same bundle. A
+write lands with or before an earlier write to one register when its
+distance plus its latency is equal to or less than the earlier write's
+latency. The run state of a command is the state last read from STATUS,
+advanced by the commands accepted since. After the interrupt rises, the
+state is unknown until STATUS is read again, and commands are not sampled.
+A stall is a gap of more than one cycle before an issued bundle with no
+host command in it.
+
+3.2 Cover points
+----------------
+
+The cover points and the covergroups that hit them are listed below.
+
+.. table:: Cover points
+
+   ========================================== ============================ ============================================================
+   Cover point                                Covergroups                  Bins
+   ========================================== ============================ ============================================================
+   Every opcode in each slot where it is      ``cg_opcode``                11 scalar, 8 load-store, 6 compute slot 0 and 14 compute
+   legal                                                                   slot 1 opcodes, NOP included
+   Producer and consumer latency classes at   ``cg_hazard_load_store``,    Consumer class (load-store, compute, special function,
+   issue distance 0 to the producer latency   ``cg_hazard_compute``,       exchange, reduction) x distance 0 to 4, 8, 10, 4 and 14
+                                              ``cg_hazard_special``,
+                                              ``cg_hazard_exchange``,
+                                              ``cg_hazard_reduction``
+   Write landing with or before an earlier    ``cg_write_order``           Same cycle or earlier x vector register or accumulator
+   write to one register
+   Fault causes                               ``cg_fault``                 Illegal, loop depth, loop nesting, fetch end, read from FAULT
+   Loop nesting and counts                    ``cg_loop``                  Depth 1 to 3 x count 0, 1 and more
+   Shared loop ends                           ``cg_loop_end``              Two or three loops ending on one bundle, and a zero count
+                                                                           whose end is the enclosing loop's end
+   Stalls at the end of loops and programs    ``cg_stall``                 Loop-end bundle, ``END`` bundle, bundle 2,047
+   Address modes with modulo wrap             ``cg_address``               Offset, post-increment, step x no wrap, wrap past the end,
+                                                                           wrap below the base
+   AXI4 bursts                                ``cg_axi_read_incr``,        Size (byte, half, word, wider, full width) x length (1, 2 to
+                                              ``cg_axi_read_fixed``,       4, 5 to 16, 17 to 256 beats) per direction and burst type.
+                                              ``cg_axi_read_wrap``,        Writes start at word size, FIXED and WRAP stop at 16 beats
+                                              ``cg_axi_write_incr``,       and WRAP starts at 2
+                                              ``cg_axi_write_fixed``,
+                                              ``cg_axi_write_wrap``
+   AXI4 bursts meeting core accesses          ``cg_axi_contention``        Read or write x burst type, when the core accessed a
+                                                                           sub-bank and lane of the burst while it was outstanding
+   RREADY and BREADY backpressure             ``cg_backpressure``          R or B held x core issuing or not
+   Special-function input classes             ``cg_special_input``         ``RCP`` or ``RSQ`` x binary32 or binary16 x +0, -0, +inf,
+                                                                           -inf, subnormal, quiet NaN, signaling NaN
+   Binary16 overflow while accumulating       ``cg_f16_overflow``          Binary16 ``MAC`` with ``acc_en`` and overflow, per compute
+                                                                           slot
+   Run-control commands in each run state     ``cg_run_control``           START, HALT, RESUME, STEP, ABORT x IDLE, RUNNING, HALTED,
+                                                                           DONE, FAULTED
+   ========================================== ============================ ============================================================
+
+3.3 Tests for cover points
+--------------------------
+
+Two top-level tests exist for cover points that the other tests leave
+open. They are listed below and run in the small build.
+
+.. table:: Cover point tests
+
+   ===================== =====================================================================
+   Test                  Content
+   ===================== =====================================================================
+   ``cover_pairs``       Every producer and consumer class at every distance up to the
+                         producer latency, writes that land with or before an earlier
+                         write, and every address mode wrapping past the end and below the
+                         base of a ring
+   ``cover_run_control`` Every command in every run state, each ignored command checked on
+                         STATUS
+   ===================== =====================================================================
+
+4 Formal proofs
+===============
+
+This section will list the formal proofs, their properties and their
+results.
+
+5 Planted faults
+================
+
+This section will list the planted faults and the tests that detect them.
