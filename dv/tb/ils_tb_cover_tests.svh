@@ -144,6 +144,11 @@ class ils_test_cover_pairs extends ils_tb_directed;
     emit_load_inputs(2);
     emit_output_pointer();
     void'(code.emit(asm::seta(7, AFIELD_PTR, input_base)));
+
+    // A same-bundle pair reads the value before the bundle, so every
+    // register it names holds one.
+    for (int unsigned v = FIRST_SOURCE; v < VREG_N; v++) void'(code.emit(.ls(asm::vmov(v, 0))));
+    code.nops(LAT_LS);
     emit_pairs();
     emit_late_writes();
     emit_output_pointer(2);
@@ -218,6 +223,152 @@ class ils_test_cover_run_control extends ils_tb_directed;
     // FAULTED, then START into a normal end
     ignore_all_but(CMD_START, RUN_FAULTED);
     emit_short(1'b0);
+    execute();
+    env.check_dmem(model);
+  endtask
+endclass
+
+// loop nests of every depth and count, special-function inputs of both
+// formats, binary16 overflow in both compute slots, and FIXED bursts
+class ils_test_cover_edges extends ils_tb_directed;
+  localparam int unsigned SPECIAL_BASE = 32;
+  localparam int unsigned HALF_BASE = 48;
+  localparam int unsigned OVERFLOW_BASE = 64;
+
+  localparam bit [31:0] SINGLE_SPECIALS[7] = '{
+    32'h0000_0000,
+    32'h8000_0000,
+    32'h7F80_0000,
+    32'hFF80_0000,
+    32'h0000_0001,
+    32'h7FC0_0000,
+    32'h7F80_0001
+  };
+  localparam bit [15:0] HALF_SPECIALS[7] = '{
+    16'h0000,
+    16'h8000,
+    16'h7C00,
+    16'hFC00,
+    16'h0001,
+    16'h7E00,
+    16'h7C01
+  };
+
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  function void fill_specials();
+    for (int unsigned lane = 0; lane < TB_LANES; lane++) begin
+      for (int unsigned i = 0; i < 7; i++) begin
+        env.dmem_image[lane][SPECIAL_BASE+2*i]   = SINGLE_SPECIALS[i];
+        env.dmem_image[lane][SPECIAL_BASE+2*i+1] = 32'h0;
+        env.dmem_image[lane][HALF_BASE+2*i]      = {16'h0, HALF_SPECIALS[i]};
+        env.dmem_image[lane][HALF_BASE+2*i+1]    = {16'h0, HALF_SPECIALS[(i+1)%7]};
+      end
+      // largest binary16 values, then ones
+      env.dmem_image[lane][OVERFLOW_BASE]   = 32'h7BFF_7BFF;
+      env.dmem_image[lane][OVERFLOW_BASE+1] = 32'h7BFF_7BFF;
+      env.dmem_image[lane][OVERFLOW_BASE+2] = 32'h3C00_3C00;
+      env.dmem_image[lane][OVERFLOW_BASE+3] = 32'h3C00_3C00;
+    end
+  endfunction
+
+  // depth 1 to 3 with counts 0, 1 and more, and loops sharing one end
+  function void emit_loops();
+    int unsigned base;
+    base = code.cursor;
+    void'(code.emit(asm::loop(base + 5, 2)));
+    void'(code.emit(asm::loop(base + 5, 1)));
+    void'(code.emit(asm::loop(base + 3, 0)));
+    void'(code.emit(.c0(add(20, 0, 1))));
+    void'(code.emit(asm::loop(base + 5, 3)));
+    void'(code.emit(.c0(add(21, 0, 1))));
+    void'(code.emit(asm::loop(base + 9, 1)));
+    void'(code.emit(asm::loop(base + 9, 0)));
+    void'(code.emit(.c0(add(22, 0, 1))));
+    void'(code.emit(.c0(add(23, 0, 1))));
+    void'(code.emit(asm::loop(base + 11, 0)));
+    void'(code.emit(.c0(add(24, 0, 1))));
+    void'(code.emit(asm::loop(base + 16, 2)));
+    void'(code.emit(asm::loop(base + 16, 2)));
+    void'(code.emit(asm::loop(base + 15, 1)));
+    void'(code.emit(.c0(add(25, 0, 1))));
+    void'(code.emit(.c1(mul(26, 25, 1))));
+    code.nops(LAT_CMAC);
+    void'(code.emit(.ls(store_next(21))));
+    void'(code.emit(.ls(store_next(25))));
+    void'(code.emit(.ls(store_next(26))));
+  endfunction
+
+  // RCP and RSQ of every special class, binary32 from one table and
+  // binary16 from the other
+  function void emit_specials(int unsigned first, bit half);
+    void'(code.emit(asm::seta(4, AFIELD_PTR, first)));
+    for (int unsigned i = 0; i < 7; i++)
+    void'(code.emit(.ls(asm::mem(L_LD64, 2 + i, 4, AMODE_POSTIMM, 2))));
+    code.nops(LAT_LS);
+    for (int unsigned i = 0; i < 7; i++) begin
+      void'(code.emit(.c1(asm::cop(C_RCP, 10 + i, 2 + i, 0, half))));
+      void'(code.emit(.c1(asm::cop(C_RSQ, 17 + i, 2 + i, 0, half))));
+    end
+    code.nops(LAT_SFU);
+    for (int unsigned v = 10; v < 24; v++) void'(code.emit(.ls(store_next(v))));
+  endfunction
+
+  // A binary16 MAC onto an accumulator of ones overflows in each slot.
+  function void emit_overflow();
+    void'(code.emit(asm::seta(4, AFIELD_PTR, OVERFLOW_BASE)));
+    void'(code.emit(.ls(asm::mem(L_LD64, 2, 4, AMODE_POSTIMM, 2))));
+    void'(code.emit(.ls(asm::mem(L_LD64, 3, 4, AMODE_POSTIMM, 2))));
+    code.nops(LAT_LS);
+    void'(code.emit(
+      .c0(asm::cop(C_MOV, 1, 3, .dst_acc(1'b1))), .c1(asm::cop(C_MOV, 1, 3, .dst_acc(1'b1)))
+    ));
+    code.nops(LAT_CMAC);
+    void'(code.emit(
+      .c0(asm::cop(C_MAC, 4, 2, 2, 1'b1, .acc_en(1'b1), .acc(1))),
+      .c1(asm::cop(C_MAC, 5, 2, 2, 1'b1, .acc_en(1'b1), .acc(1)))
+    ));
+    code.nops(LAT_CMAC);
+    void'(code.emit(.ls(store_next(4))));
+    void'(code.emit(.ls(store_next(5))));
+  endfunction
+
+  // FIXED bursts of eight beats at every size, before the program loads
+  task host_fixed_bursts();
+    for (int unsigned size = 0; (1 << size) <= TB_AXI_BYTES; size++) begin
+      ils_axi_txn txn;
+      txn = env.axi.post(env.axi.make(1'b0, 32'h100, 8, size, AXI_BURST_FIXED));
+      env.axi.wait_done(txn);
+      foreach (txn.rresp[beat])
+      if (txn.rresp[beat] != AXI_RESP_OKAY)
+        ils_tb_log::error($sformatf("FIXED read of size %0d answered %b", size, txn.rresp[beat]));
+      if (size < 2) continue;
+      txn = env.axi.make(1'b1, 32'h100, 8, size, AXI_BURST_FIXED);
+      for (int unsigned beat = 0; beat < 8; beat++) begin
+        txn.data.push_back({TB_AXI_DATA_W / 32{rng.next32()}});
+        txn.strb.push_back(txn.beat_lanes(beat));
+      end
+      void'(env.axi.post(txn));
+      env.axi.wait_done(txn);
+      if (txn.bresp != AXI_RESP_OKAY)
+        ils_tb_log::error($sformatf("FIXED write of size %0d answered %b", size, txn.bresp));
+    end
+  endtask
+
+  virtual task body();
+    host_fixed_bursts();
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    fill_specials();
+    emit_load_inputs(2);
+    emit_output_pointer();
+    emit_loops();
+    emit_specials(SPECIAL_BASE, 1'b0);
+    emit_specials(HALF_BASE, 1'b1);
+    emit_overflow();
+    void'(code.emit(asm::end_op()));
     execute();
     env.check_dmem(model);
   endtask

@@ -1861,6 +1861,7 @@ function automatic ils_tb_test create_test(string name, bit [63:0] seed, ils_tb_
     `ILS_TB_CASE("kernel", ils_test_kernel)
     `ILS_TB_CASE("cover_pairs", ils_test_cover_pairs)
     `ILS_TB_CASE("cover_run_control", ils_test_cover_run_control)
+    `ILS_TB_CASE("cover_edges", ils_test_cover_edges)
     "loop_end_last": begin
       ils_test_loop_end_last test;
       test = new(name, seed, env, 1'b1);

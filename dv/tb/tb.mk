@@ -51,7 +51,7 @@ TB_DIRECTED := \
   register_count zero_inner modulo lane_offset fp_specials f16_overflow permute stalled_end \
   end_last faults halt_step halt_abort breakpoint start_ignored semaphore_host axi_contention \
   rready_low axi_strobes pmem_strobes axi_decerr pmem_running reset_traffic \
-  cover_pairs cover_run_control
+  cover_pairs cover_run_control cover_edges
 
 # The kernel run is the longest, so it goes first.
 TB_TESTS_small := \
