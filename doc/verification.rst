@@ -191,10 +191,26 @@ The cover points and the covergroups that hit them are listed below.
                                                                            DONE, FAULTED
    ========================================== ============================ ============================================================
 
-3.3 Tests for cover points
+3.3 Known bins
+--------------
+
+A bin that no program can hit is listed as known, with its reason, in the
+coverage exclusion list. The known bins are given below.
+
+.. table:: Known bins
+
+   ============================================= ============================================
+   Bins                                          Reason
+   ============================================= ============================================
+   Distance 0 between special function,          These operations all use compute slot 1,
+   exchange and reduction of different classes   which holds one operation per bundle
+   (six bins)
+   ============================================= ============================================
+
+3.4 Tests for cover points
 --------------------------
 
-Two top-level tests exist for cover points that the other tests leave
+Three top-level tests exist for cover points that the other tests leave
 open. They are listed below and run in the small build.
 
 .. table:: Cover point tests
@@ -208,6 +224,10 @@ open. They are listed below and run in the small build.
                          base of a ring
    ``cover_run_control`` Every command in every run state, each ignored command checked on
                          STATUS
+   ``cover_edges``       Loop nests of depth 1 to 3 with counts 0, 1 and more and shared
+                         ends, ``RCP`` and ``RSQ`` of every special input class in both
+                         formats, binary16 ``MAC`` overflow in both compute slots, and
+                         FIXED bursts of eight beats at every size
    ===================== =====================================================================
 
 4 Formal proofs

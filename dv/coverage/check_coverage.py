@@ -4,7 +4,6 @@
 # =============================================================================
 
 import argparse
-import fnmatch
 import re
 import sys
 
@@ -76,9 +75,14 @@ def parse_list(path, errors):
     return code, cover
 
 
+# Only * is a wildcard, since bin names carry brackets.
+def matches(pattern, name):
+    return re.fullmatch(re.escape(pattern).replace(r"\*", ".*"), name) is not None
+
+
 def excluded(code_list, path, line):
     for pattern, lines, _ in code_list:
-        if fnmatch.fnmatch(path, pattern) and (lines == "all" or line in expand_lines(lines)):
+        if matches(pattern, path) and (lines == "all" or line in expand_lines(lines)):
             return True
     return False
 
@@ -164,7 +168,7 @@ def main():
         for name in sorted(names):
             if bins[name]:
                 continue
-            reasons = [reason for pattern, reason in known_list if fnmatch.fnmatchcase(name, pattern)]
+            reasons = [reason for pattern, reason in known_list if matches(pattern, name)]
             if reasons:
                 known_unhit.append(name)
                 report.append(f"cover {name} known: {reasons[0]}")
