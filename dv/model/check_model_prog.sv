@@ -284,6 +284,19 @@ module check_model_prog;
     m.sem_host_add(2, 16'hFFFF);
     check_value(m.sem_value(2), 16'hFFFF, "semaphore: saturation");
     check_value(m.semaphore_error, 1, "semaphore: error bit");
+
+    // A post that saturates, then waits on the saturated value
+    prog.delete();
+    put(enc_spost(0, 200));
+    put(enc_swait(0, 150));
+    put(enc_swait(0, 50));
+    put(enc_end());
+    m = load();
+    m.sem_host_add(0, 16'hFFF0);
+    m.start(0);
+    check_value(m.run(10), STEP_DONE, "saturating post: run result");
+    check_value(m.sem_value(0), 16'hFF37, "saturating post: value");
+    check_value(m.semaphore_error, 1, "saturating post: error bit");
   endtask
 
   // ===========================================================================
@@ -524,6 +537,8 @@ module check_model_prog;
     int unsigned       dynamic_total = 0;
     bit          [4:0] sticky_all = 0;
     int unsigned       option_violations = 0;
+    int unsigned       saturated = 0;
+    int unsigned       waits_after_post = 0;
 
     for (int unsigned n = 0; n < programs; n++) begin
       int unsigned lanes = (n % 3 == 0) ? 16 : ((n % 3 == 1) ? 4 : 2);
@@ -540,8 +555,13 @@ module check_model_prog;
       limit = gen.dmem_limit32;
       foreach (gen.bundles[i]) m.pmem_write(gen.start_pc + i, gen.bundles[i]);
       foreach (gen.dmem_image[lane, addr]) m.dmem_write32(lane, addr, gen.dmem_image[lane][addr]);
+
+      // every other program starts its semaphores just below the limit
+      if (n % 2 == 1)
+        for (int sem = 0; sem < 4; sem++) m.sem_host_add(sem, 16'hFFFF - (n * 13 + sem * 7) % 40);
       m.start(11'(gen.start_pc));
       code = m.run(100000);
+      if (m.semaphore_error) saturated++;
       check(code == STEP_DONE, $sformatf(
             "generated program %0d ends with code %0d, fault %0d at 0x%0h",
             n,
@@ -561,6 +581,10 @@ module check_model_prog;
         if (b[31:27] == ENC_S_LOOP && b[15]) register_loops++;
         if (b[31:27] == ENC_S_LOOP && !b[15] && b[14:5] == 0) zero_loops++;
         if (b[31:27] == ENC_S_END && i != m.issues.size() - 1) end_in_loop++;
+        if (i > 0 && b[31:27] == ENC_S_SWAIT) begin
+          bit [127:0] previous = gen.bundles[m.issues[i-1].pc-gen.start_pc];
+          if (previous[31:27] == ENC_S_SPOST && previous[26:25] == b[26:25]) waits_after_post++;
+        end
         if (!gen.allow_sfu && b[127:123] inside {[5'h08 : 5'h0C]}) option_violations++;
         if (!gen.allow_perm && b[127:123] inside {[5'h10 : 5'h12]}) option_violations++;
       end
@@ -574,8 +598,12 @@ module check_model_prog;
     check(zero_loops > 0, "no zero-count loop issued");
     check(register_loops > 0, "no register-count loop issued");
     check(end_in_loop > 0, "no END passed over on a loop branch");
+    check(saturated > 0, "no generated program saturated a semaphore");
+    check(waits_after_post > 0, "no SWAIT issued right after an SPOST to its semaphore");
     check(sticky_all == 5'b11111, $sformatf("flags raised by generated programs %b", sticky_all));
-    $display("generator: %0d programs, %0d bundles issued", programs, dynamic_total);
+    $display("generator: %0d programs, %0d bundles issued, %0d saturated a semaphore",
+             programs, dynamic_total, saturated);
+    $display("generator: %0d waits issued right after their post", waits_after_post);
   endtask
 
   // ===========================================================================

@@ -488,13 +488,21 @@ package ils_progen_pkg;
       emit(next);
     endfunction
 
-    // Post then take the same count a few bundles later
+    // A post and up to two waits that take no more than it gave. They sit in
+    // one loop body and run equally often, so every wait completes whatever
+    // the value was, also when the post saturated. A wait on the next bundle
+    // meets its post in flight.
     function void semaphore_item();
       int unsigned sem = below(4);
-      int unsigned count = range(1, 8);
+      int unsigned count = chance(30) ? range(64, 255) : range(0, 8);
+      int unsigned left = count;
       emit(random_bundle(enc_spost(sem, count), 1'b0));
-      repeat (below(4)) emit(random_bundle());
-      emit(random_bundle(enc_swait(sem, count), 1'b0));
+      repeat (below(3)) begin
+        int unsigned take = chance(50) ? left : below(left + 1);
+        repeat (chance(50) ? 0 : below(4)) emit(random_bundle());
+        emit(random_bundle(enc_swait(sem, take), 1'b0));
+        left -= take;
+      end
     endfunction
 
     function void open_loop(bit final_end);

@@ -100,12 +100,16 @@ class ils_axi_master;
   int unsigned                                 w_wait;
   longint                                      cycle;
   int unsigned                                 outstanding;
+  longint                                      read_beats;
+  longint                                      write_beats;
 
   function new(virtual ils_axi_if #(.DATA_W(TB_AXI_DATA_W)) vif, ils_tb_rng rng);
     this.vif    = vif;
     this.rng    = rng;
     cycle       = 0;
     outstanding = 0;
+    read_beats  = 0;
+    write_beats = 0;
     w_beat      = 0;
     r_beat      = 0;
     aw_wait     = 0;
@@ -237,6 +241,8 @@ class ils_axi_master;
     b_fire  = vif.bvalid && vif.bready;
     ar_fire = vif.arvalid && vif.arready;
     r_fire  = vif.rvalid && vif.rready;
+    if (r_fire) read_beats++;
+    if (w_fire) write_beats++;
 
     // write address
     if (aw_fire) begin

@@ -100,6 +100,57 @@ class ils_tb_directed extends ils_tb_test;
         ));
   endtask
 
+  // polls STATUS until the core has left RUNNING
+  task wait_stopped(output run_state_e state, input int unsigned limit = 4000);
+    for (int unsigned i = 0; i < limit; i++) begin
+      env.read_state(state);
+      if (state != RUN_RUNNING) return;
+    end
+    ils_tb_log::error($sformatf("core still RUNNING after %0d polls", limit));
+  endtask
+
+  // issue cycle of the count-th issue of a bundle address, -1 when absent
+  function longint issue_cycle(int unsigned pc, int unsigned count = 0);
+    foreach (ils_monitor_hub::issues[i])
+      if (ils_monitor_hub::issues[i].pc == pc) begin
+        if (count == 0) return ils_monitor_hub::issues[i].cycle;
+        count--;
+      end
+    return -1;
+  endfunction
+
+  function bit issued(int unsigned pc);
+    return issue_cycle(pc) >= 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Host bursts
+  // ---------------------------------------------------------------------------
+
+  // full-width INCR write of random data, mirrored in the image when mapped
+  function ils_axi_txn post_write(bit [31:0] address, int unsigned beats);
+    ils_axi_txn txn;
+    txn = env.axi.make(1'b1, address, beats, $clog2(TB_AXI_BYTES), AXI_BURST_INCR, rng.below(16));
+    for (int unsigned beat = 0; beat < beats; beat++) begin
+      axi_data_t data;
+      for (int unsigned unit = 0; unit < TB_AXI_BYTES / 4; unit++) begin
+        bit [31:0] here;
+        data[unit*32+:32] = rng.next32();
+        here = address + beat * TB_AXI_BYTES + unit * 4;
+        if (here < DMEM_BYTES)
+          env.dmem_image[dmem_lane_of(here)][dmem_addr32_of(here)] = data[unit*32+:32];
+      end
+      txn.data.push_back(data);
+      txn.strb.push_back('1);
+    end
+    return env.axi.post(txn);
+  endfunction
+
+  function ils_axi_txn post_read(bit [31:0] address, int unsigned beats);
+    return env.axi.post(env.axi.make(1'b0, address, beats, $clog2(TB_AXI_BYTES), AXI_BURST_INCR,
+                                      rng.below(16)));
+  endfunction
+
   // A long program of nested loops that stores as it goes.
   function void emit_long_loop(int unsigned outer, int unsigned inner);
     int unsigned loop_end;

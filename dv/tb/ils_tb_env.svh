@@ -29,6 +29,8 @@ localparam bit [11:0] REG_STALL_ORDER = 12'h120;
 localparam bit [11:0] REG_STALL_MEMORY = 12'h128;
 localparam bit [11:0] REG_STALL_SEMAPHORE = 12'h130;
 localparam bit [11:0] REG_COMPUTE_OPS = 12'h138;
+localparam bit [11:0] REG_READ_BEATS = 12'h140;
+localparam bit [11:0] REG_WRITE_BEATS = 12'h148;
 
 localparam bit [31:0] CMD_START = 32'h01;
 localparam bit [31:0] CMD_HALT = 32'h02;
@@ -115,6 +117,15 @@ class ils_tb_env;
         ));
   endtask
 
+  task reg_write_strobe(bit [11:0] address, bit [31:0] data, bit [3:0] strb,
+                        bit [1:0] expect_resp);
+    bit [1:0] resp;
+    axil.write(address, data, resp, strb);
+    if (resp !== expect_resp)
+      ils_tb_log::error($sformatf("register write 0x%03x = 0x%08x strobes %b answered %b, expected %b",
+                                  address, data, strb, resp, expect_resp));
+  endtask
+
   task reg_read(bit [11:0] address, output bit [31:0] data,
                 input bit [1:0] expect_resp = AXI_RESP_OKAY);
     bit [1:0] resp;
@@ -157,6 +168,19 @@ class ils_tb_env;
     counters.stall_memory    = values[5];
     counters.stall_semaphore = values[6];
     counters.compute_ops     = values[7];
+  endtask
+
+  // READ_BEATS and WRITE_BEATS from a new snapshot
+  task read_beats(output longint read_beats, output longint write_beats);
+    bit [31:0] low;
+    bit [31:0] high;
+    reg_write(REG_SNAPSHOT, 32'h1);
+    reg_read(REG_READ_BEATS, low);
+    reg_read(REG_READ_BEATS + 12'h4, high);
+    read_beats = longint'({high, low});
+    reg_read(REG_WRITE_BEATS, low);
+    reg_read(REG_WRITE_BEATS + 12'h4, high);
+    write_beats = longint'({high, low});
   endtask
 
   function string counters_text(counters_t counters);

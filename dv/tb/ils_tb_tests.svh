@@ -1626,6 +1626,1135 @@ class ils_test_reset_traffic extends ils_tb_directed;
 endclass
 
 // ===========================================================================
+// Registers
+// ===========================================================================
+
+// reset values, access kinds, ignored address bits and unlisted offsets
+class ils_test_registers extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  virtual task body();
+    bit [11:0] counter_regs[$];
+    bit [11:0] write_only[$];
+    bit [11:0] unlisted[$];
+    bit [31:0] data;
+
+    // reset values
+    env.reg_expect(REG_STATUS, 32'h0, "STATUS after reset");
+    env.reg_expect(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after reset");
+    env.reg_expect(REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE after reset");
+    for (int unsigned lane = 0; lane < TB_LANES; lane++)
+      env.reg_expect(REG_FLAGS + 12'(4 * lane), 32'h0, $sformatf("FLAGS %0d after reset", lane));
+    for (int unsigned sem = 0; sem < SEM_N; sem++)
+      env.reg_expect(REG_SEM + 12'(16 * sem), 32'h0, $sformatf("SEM %0d after reset", sem));
+    counter_regs = '{REG_CYCLES, REG_BUNDLES, REG_STALL_EMPTY, REG_STALL_OPERAND,
+                     REG_STALL_ORDER, REG_STALL_MEMORY, REG_STALL_SEMAPHORE, REG_COMPUTE_OPS,
+                     REG_READ_BEATS, REG_WRITE_BEATS};
+    env.reg_write(REG_SNAPSHOT, 32'h1);
+    foreach (counter_regs[i]) begin
+      env.reg_expect(counter_regs[i], 32'h0, $sformatf("counter 0x%03x after reset",
+                                                       counter_regs[i]));
+      env.reg_expect(counter_regs[i] + 12'h4, 32'h0, $sformatf("counter 0x%03x after reset",
+                                                               counter_regs[i] + 12'h4));
+    end
+
+    // Reset values of START_PC, BREAK, PC and FAULT are not given, so only
+    // their unused bits are checked.
+    env.reg_expect(REG_START_PC, 32'h0, "START_PC unused bits", 32'hFFFF_F800);
+    env.reg_expect(REG_BREAK, 32'h0, "BREAK unused bits", 32'h7FFF_F800);
+    env.reg_expect(REG_PC, 32'h0, "PC unused bits", 32'hFFFF_F800);
+    env.reg_expect(REG_FAULT, 32'h0, "FAULT unused bits", 32'hF000_FFF8);
+
+    // write-only registers read as zero
+    write_only = '{REG_CONTROL, REG_SNAPSHOT};
+    for (int unsigned sem = 0; sem < SEM_N; sem++) begin
+      write_only.push_back(REG_SEM_ADD + 12'(16 * sem));
+      write_only.push_back(REG_SEM_SUB + 12'(16 * sem));
+    end
+    foreach (write_only[i])
+      env.reg_expect(write_only[i], 32'h0, $sformatf("write-only 0x%03x", write_only[i]));
+
+    // read-write registers keep their fields only
+    env.reg_write(REG_START_PC, 32'hFFFF_FFFF);
+    env.reg_expect(REG_START_PC, 32'h7FF, "START_PC all ones");
+    env.reg_write(REG_BREAK, 32'hFFFF_FFFF);
+    env.reg_expect(REG_BREAK, 32'h8000_07FF, "BREAK all ones");
+    env.reg_write(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
+    env.reg_expect(REG_IRQ_ENABLE, 32'h3, "IRQ_ENABLE all ones");
+    env.reg_write(REG_START_PC, 32'h0000_0555);
+    env.reg_expect(REG_START_PC, 32'h555, "START_PC pattern");
+    env.reg_write(REG_BREAK, 32'h0000_02AA);
+    env.reg_expect(REG_BREAK, 32'h2AA, "BREAK pattern");
+    env.reg_write(REG_IRQ_ENABLE, 32'h2);
+    env.reg_expect(REG_IRQ_ENABLE, 32'h2, "IRQ_ENABLE pattern");
+    env.reg_write(REG_IRQ_ENABLE, 32'h0);
+    env.reg_write(REG_BREAK, 32'h0);
+
+    // address bits [1:0] are ignored
+    env.reg_expect(REG_ID + 12'h1, ID_VALUE, "ID at offset 0x001");
+    env.reg_expect(REG_ID + 12'h3, ID_VALUE, "ID at offset 0x003");
+    env.reg_write(REG_START_PC + 12'h2, 32'h0000_0123);
+    env.reg_expect(REG_START_PC, 32'h123, "START_PC written at offset 0x00E");
+
+    // read-only registers answer OKAY and keep their value
+    env.reg_write(REG_ID, 32'h0);
+    env.reg_expect(REG_ID, ID_VALUE, "ID after a write");
+    env.reg_write(REG_CONFIG, 32'h0);
+    env.reg_expect(REG_CONFIG, {8'd0, 8'($clog2(TB_AXI_BYTES)), 8'($clog2(TB_DMEM_WORDS)),
+                                8'(TB_LANES)}, "CONFIG after a write");
+    env.reg_write(REG_STATUS, 32'hFFFF_FEFF);
+    env.reg_expect(REG_STATUS, 32'h0, "STATUS after a write to its read-only bits");
+    env.reg_write(REG_FAULT, 32'hFFFF_FFFF);
+    env.reg_expect(REG_FAULT, 32'h0, "FAULT unused bits after a write", 32'hF000_FFF8);
+    env.reg_write(REG_PC, 32'hFFFF_FFFF);
+    env.reg_expect(REG_PC, 32'h0, "PC unused bits after a write", 32'hFFFF_F800);
+    env.reg_write(REG_SEM + 12'(16 * 2), 32'hFFFF);
+    env.reg_expect(REG_SEM + 12'(16 * 2), 32'h0, "SEM 2 after a write");
+    env.reg_write(REG_BUNDLES, 32'hFFFF_FFFF);
+    env.reg_write(REG_SNAPSHOT, 32'h1);
+    env.reg_expect(REG_BUNDLES, 32'h0, "BUNDLES after a write");
+
+    // semaphore add and subtract, W1C of the error bit
+    env.reg_write(REG_SEM_ADD + 12'(16 * 1), 32'hABCD_0123);
+    env.reg_expect(REG_SEM + 12'(16 * 1), 32'h0123, "SEM 1 after an add");
+    env.reg_write(REG_SEM_SUB + 12'(16 * 1), 32'h0000_0023);
+    env.reg_expect(REG_SEM + 12'(16 * 1), 32'h0100, "SEM 1 after a subtract");
+    env.reg_expect(REG_STATUS, 32'h0, "STATUS without saturation");
+    env.reg_write(REG_SEM_SUB + 12'(16 * 1), 32'h0000_0101);
+    env.reg_expect(REG_SEM + 12'(16 * 1), 32'h0, "SEM 1 after a subtract below zero");
+    env.reg_expect(REG_STATUS, 32'h100, "STATUS after a subtract below zero");
+    env.reg_write(REG_STATUS, 32'h0);
+    env.reg_expect(REG_STATUS, 32'h100, "STATUS after writing zero to the error bit");
+    env.reg_write(REG_STATUS, 32'h100);
+    env.reg_expect(REG_STATUS, 32'h0, "STATUS after clearing the error bit");
+    env.reg_write(REG_SEM_ADD + 12'(16 * 3), 32'hFFF0);
+    env.reg_write(REG_SEM_ADD + 12'(16 * 3), 32'h0020);
+    env.reg_expect(REG_SEM + 12'(16 * 3), 32'hFFFF, "SEM 3 after an add above the limit");
+    env.reg_expect(REG_STATUS, 32'h100, "STATUS after an add above the limit");
+    env.reg_write(REG_SEM_SUB + 12'(16 * 3), 32'hFFFF);
+    env.reg_write(REG_STATUS, 32'h100);
+
+    // W1C registers with nothing set
+    env.reg_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    env.reg_expect(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after a clear");
+    env.reg_write(REG_FLAGS, 32'hFFFF_FFFF);
+    env.reg_expect(REG_FLAGS, 32'h0, "FLAGS 0 after a clear");
+
+    // unlisted offsets
+    unlisted = '{12'h028, 12'h02C, 12'h034, 12'h03C, 12'h08C, 12'h0FC, 12'h150, 12'h158, 12'h800};
+    foreach (unlisted[i]) begin
+      env.reg_read(unlisted[i], data, AXI_RESP_SLVERR);
+      if (data != 0)
+        ils_tb_log::error($sformatf("unlisted offset 0x%03x returned 0x%08x", unlisted[i], data));
+      env.reg_write(unlisted[i], 32'hFFFF_FFFF, AXI_RESP_SLVERR);
+    end
+    expect_state(RUN_IDLE, "after the register accesses");
+    if (env.axil_vif.irq) ils_tb_log::error("interrupt high after the register accesses");
+  endtask
+endclass
+
+// A write with any strobe but 4'hF answers SLVERR and changes nothing, for
+// every kind of register. The full-strobe write that follows still works.
+class ils_test_lite_strobes extends ils_tb_directed;
+  bit [3:0] strobes[$];
+
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  task partial(bit [11:0] address, bit [31:0] data);
+    foreach (strobes[i]) env.reg_write_strobe(address, data, strobes[i], AXI_RESP_SLVERR);
+  endtask
+
+  virtual task body();
+    longint bundles_first;
+    bit [31:0] data;
+
+    strobes = '{4'h0, 4'h1, 4'h8, 4'h7, 4'hE};
+    strobes.push_back(4'(rng.range(1, 14)));
+
+    // program: flags in every lane, then END
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    void'(code.emit());
+    emit_load_inputs(2, 0, 1'b0);
+    void'(code.emit(.ls(asm::splat(4, 0, 0))));
+    code.nops(LAT_LS);
+    void'(code.emit(.c1(asm::cop(C_RCP, 5, 4)), .c0(add(6, 0, 1))));
+    emit_output_pointer();
+    void'(code.emit(.ls(store_next(5))));
+    void'(code.emit(.ls(store_next(6)), .sc(asm::end_op())));
+    prepare_model(1'b1);
+    load_all();
+
+    // read-write registers
+    env.reg_write(REG_START_PC, 32'h0);
+    partial(REG_START_PC, 32'h7FF);
+    env.reg_expect(REG_START_PC, 32'h0, "START_PC after partial writes");
+    env.reg_write(REG_BREAK, 32'h0000_0123);
+    partial(REG_BREAK, 32'h8000_0002);
+    env.reg_expect(REG_BREAK, 32'h123, "BREAK after partial writes");
+    env.reg_write(REG_BREAK, 32'h0);
+    env.reg_write(REG_IRQ_ENABLE, 32'h0);
+    partial(REG_IRQ_ENABLE, 32'h3);
+    env.reg_expect(REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE after partial writes");
+
+    // read-only register
+    partial(REG_ID, 32'h0);
+    env.reg_expect(REG_ID, ID_VALUE, "ID after partial writes");
+
+    // semaphore add and subtract
+    env.reg_write(REG_SEM_ADD + 12'(16 * 1), 32'h40);
+    partial(REG_SEM_ADD + 12'(16 * 1), 32'h0101_0101);
+    partial(REG_SEM_SUB + 12'(16 * 1), 32'h0101_0101);
+    env.reg_expect(REG_SEM + 12'(16 * 1), 32'h40, "SEM 1 after partial adds and subtracts");
+    env.reg_write(REG_SEM_SUB + 12'(16 * 1), 32'h40);
+    env.reg_expect(REG_SEM + 12'(16 * 1), 32'h0, "SEM 1 after a full subtract");
+
+    // semaphore error bit
+    env.reg_write(REG_SEM_SUB + 12'(16 * 2), 32'h1);
+    partial(REG_STATUS, 32'h0000_0100);
+    env.reg_expect(REG_STATUS, 32'h100, "STATUS error bit after partial clears", 32'h100);
+    env.reg_write(REG_STATUS, 32'h100);
+    env.reg_expect(REG_STATUS, 32'h0, "STATUS error bit after a full clear", 32'h100);
+
+    // command while IDLE
+    env.reg_write(REG_START_PC, 32'h0);
+    partial(REG_CONTROL, CMD_START);
+    env.clocks(20);
+    expect_state(RUN_IDLE, "partial START");
+
+    // first run from bundle 0, its counters captured by the check
+    execute(1'b0);
+    bundles_first = counters.bundles;
+
+    // second run from bundle 1, so it issues one bundle fewer
+    code.start_pc = 11'd1;
+    run_model();
+    launch();
+    finish_run();
+
+    // sticky flags, IRQ_STATUS, command and SNAPSHOT
+    env.reg_read(REG_FLAGS, data);
+    if (data[4:0] == 0) ils_tb_log::error("no sticky flag to clear in lane 0");
+    partial(REG_FLAGS, 32'h1F);
+    partial(REG_IRQ_STATUS, 32'h3);
+    partial(REG_CONTROL, CMD_START);
+    env.clocks(20);
+    expect_state(RUN_DONE, "partial START while DONE");
+    partial(REG_SNAPSHOT, 32'h1);
+    env.reg_read(REG_BUNDLES, data);
+    if (longint'(data) != bundles_first)
+      ils_tb_log::error($sformatf("BUNDLES %0d after partial SNAPSHOT writes, expected the %0d of the first run",
+                                  data, bundles_first));
+
+    // the full checks see every register unchanged, then clear with full writes
+    check_run();
+    if (counters.bundles != bundles_first - 1)
+      ils_tb_log::error($sformatf("second run issued %0d bundles, first %0d", counters.bundles,
+                                  bundles_first));
+    env.reg_write(REG_FLAGS, 32'h1F);
+    env.reg_expect(REG_FLAGS, 32'h0, "FLAGS 0 after a full clear", 32'h1F);
+  endtask
+endclass
+
+// ===========================================================================
+// Semaphore order
+// ===========================================================================
+
+// SWAIT on the bundle after an SPOST to the same semaphore, and a few
+// bundles later. From 0xFFFD the post saturates first and sets the error
+// bit; a wait that went first would leave 0xFFFE and no error.
+class ils_test_sem_order extends ils_tb_directed;
+  int unsigned gaps[SEM_N] = '{0, 1, 3, 5};
+  int unsigned post_pc[SEM_N];
+  int unsigned wait_pc[SEM_N];
+
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  task check_timing(string when);
+    longint least;
+    least = 0;
+    for (int unsigned sem = 0; sem < SEM_N; sem++) begin
+      longint posted;
+      longint waited;
+      posted = issue_cycle(post_pc[sem]);
+      waited = issue_cycle(wait_pc[sem]);
+      if (posted < 0 || waited < 0)
+        ils_tb_log::error($sformatf("%s: semaphore %0d pair did not issue", when, sem));
+      else if (waited - posted < SEM_POST_DELAY)
+        ils_tb_log::error($sformatf("%s: SWAIT on semaphore %0d issued %0d cycles after its SPOST",
+                                    when, sem, waited - posted));
+      if (gaps[sem] + 1 < SEM_POST_DELAY) least += SEM_POST_DELAY - 1 - gaps[sem];
+    end
+    if (counters.stall_semaphore < least)
+      ils_tb_log::error($sformatf("%s: STALL_SEMAPHORE %0d, at least %0d expected", when,
+                                  counters.stall_semaphore, least));
+  endtask
+
+  virtual task body();
+    env.randomize_dmem_image();
+    code.nops(4);
+    for (int unsigned sem = 0; sem < SEM_N; sem++) begin
+      post_pc[sem] = code.emit(asm::spost(sem, 5));
+      code.nops(gaps[sem]);
+      wait_pc[sem] = code.emit(asm::swait(sem, 4));
+    end
+    void'(code.emit(asm::end_op()));
+
+    // near the limit, the order decides saturation
+    prepare_model(1'b1);
+    for (int unsigned sem = 0; sem < SEM_N; sem++) begin
+      env.reg_write(REG_SEM_ADD + 12'(16 * sem), 16'hFFFD);
+      model.sem_host_add(sem, 16'hFFFD);
+    end
+    run_model();
+    if (model.sem_value(0) != 16'hFFFB || !model.semaphore_error)
+      ils_tb_log::error($sformatf("model gives 0x%04x, error %0d", model.sem_value(0),
+                                  model.semaphore_error));
+    load_all(1'b0);
+    launch();
+    finish_run();
+    check_run();
+    check_timing("near the limit");
+
+    // from zero, each wait needs its post
+    for (int unsigned sem = 0; sem < SEM_N; sem++) begin
+      env.reg_write(REG_SEM_SUB + 12'(16 * sem), 16'hFFFB);
+      model.sem_host_sub(sem, 16'hFFFB);
+    end
+    env.reg_write(REG_STATUS, 32'h100);
+    model.semaphore_error = 1'b0;
+    run_model();
+    launch();
+    finish_run();
+    check_run();
+    check_timing("from zero");
+  endtask
+endclass
+
+// Host buffer write under core contention, BRESP, then a post that
+// releases the program's load. Then a program store and post, after which
+// the host reads the buffer under contention again.
+class ils_test_sem_data extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  virtual task body();
+    // 32-bit word addresses, all in sub-bank 0
+    int unsigned buffer_in = 64;
+    int unsigned buffer_out = 80;
+    int unsigned busy = 128;
+    int unsigned first_loop;
+    int unsigned second_loop;
+    int unsigned at;
+    bit [31:0]   fresh[$];
+    bit [31:0]   words[$];
+    bit [1:0]    resp;
+    bit [31:0]   data;
+
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    emit_load_inputs(4);
+    emit_output_pointer();
+    void'(code.emit(asm::seta(0, AFIELD_PTR, buffer_in)));
+    void'(code.emit(asm::seta(1, AFIELD_PTR, busy)));
+    void'(code.emit(asm::seta(2, AFIELD_PTR, buffer_out)));
+
+    // sub-bank 0 busy in every cycle
+    at = code.cursor;
+    first_loop = at + 1;
+    void'(code.emit(asm::loop(at + 2, 300)));
+    void'(code.emit(.ls(asm::mem(L_LD64, 8, 1, AMODE_OFFSET, 0))));
+    void'(code.emit(.ls(asm::mem(L_ST64, 0, 1, AMODE_OFFSET, 8))));
+
+    // host data in
+    void'(code.emit(asm::swait(0, 1)));
+    void'(code.emit(.ls(asm::mem(L_LD64, 10, 0, AMODE_OFFSET, 0))));
+    void'(code.emit(.ls(asm::mem(L_LD64, 11, 0, AMODE_OFFSET, 8))));
+    void'(code.emit(.ls(store_next(10))));
+    void'(code.emit(.ls(store_next(11)), .c0(add(12, 0, 1))));
+
+    // program data out
+    void'(code.emit(.ls(asm::mem(L_ST64, 12, 2, AMODE_OFFSET, 0))));
+    void'(code.emit(.ls(asm::mem(L_ST64, 3, 2, AMODE_OFFSET, 8))));
+    void'(code.emit(asm::spost(1, 1)));
+    at = code.cursor;
+    second_loop = at + 1;
+    void'(code.emit(asm::loop(at + 2, 400)));
+    void'(code.emit(.ls(asm::mem(L_LD64, 8, 1, AMODE_OFFSET, 0))));
+    void'(code.emit(.ls(asm::mem(L_ST64, 1, 1, AMODE_OFFSET, 8))));
+    void'(code.emit(asm::end_op()));
+
+    prepare_model(1'b1);
+    model.start(code.start_pc);
+    model_result = model.run(model_limit);
+    if (model_result != ils_model_pkg::STEP_BLOCKED)
+      ils_tb_log::error($sformatf("model did not block on SWAIT (%0d)", model_result));
+    load_all();
+    launch();
+    wait_issued(40);
+
+    // new buffer, answered while the first loop holds the sub-bank
+    for (int unsigned half = 0; half < 2; half++) begin
+      fresh.delete();
+      for (int unsigned word = 0; word < 2 * TB_LANES; word++) fresh.push_back(rng.next32());
+      for (int unsigned lane = 0; lane < TB_LANES; lane++)
+        for (int unsigned unit = 0; unit < 2; unit++) begin
+          env.dmem_image[lane][buffer_in + 8 * half + unit] = fresh[2 * lane + unit];
+          model.dmem_write32(lane, buffer_in + 8 * half + unit, fresh[2 * lane + unit]);
+        end
+      env.axi.write_words(dmem_byte_address(0, buffer_in + 8 * half), fresh, resp);
+      if (resp != AXI_RESP_OKAY) ils_tb_log::error($sformatf("buffer write answered %b", resp));
+    end
+    if (issue_cycle(first_loop + 1, 299) >= 0)
+      ils_tb_log::error("the first loop ended before the buffer write was answered");
+    env.reg_write(REG_SEM_ADD, 32'h1);
+    model.sem_host_add(0, 1);
+    model_result = model.run(model_limit);
+
+    // the post, then the buffer
+    for (int unsigned poll = 0; poll < 2000; poll++) begin
+      env.reg_read(REG_SEM + 12'(16 * 1), data);
+      if (data != 0) break;
+    end
+    if (data != 1) ils_tb_log::error($sformatf("SEM 1 reads %0d, the program posts 1", data));
+    env.axi.read_words(dmem_byte_address(0, buffer_out), 2 * TB_LANES, words, resp);
+    fresh = words;
+    env.axi.read_words(dmem_byte_address(0, buffer_out + 8), 2 * TB_LANES, words, resp);
+    if (env.axil_vif.irq)
+      ils_tb_log::error("the second loop ended before the buffer read was answered");
+    for (int unsigned lane = 0; lane < TB_LANES; lane++)
+      for (int unsigned unit = 0; unit < 2; unit++) begin
+        if (fresh[2 * lane + unit] != model.dmem_read32(lane, buffer_out + unit))
+          ils_tb_log::error($sformatf("lane %0d buffer word %0d reads 0x%08x, stored 0x%08x", lane,
+                                      unit, fresh[2 * lane + unit],
+                                      model.dmem_read32(lane, buffer_out + unit)));
+        if (words[2 * lane + unit] != model.dmem_read32(lane, buffer_out + 8 + unit))
+          ils_tb_log::error($sformatf("lane %0d buffer word %0d reads 0x%08x, stored 0x%08x", lane,
+                                      8 + unit, words[2 * lane + unit],
+                                      model.dmem_read32(lane, buffer_out + 8 + unit)));
+      end
+    finish_run();
+    check_run();
+    if (counters.stall_memory == 0)
+      ils_tb_log::error("no cycle withheld for an AXI4 beat against a busy sub-bank");
+    env.check_dmem(model);
+  endtask
+endclass
+
+// ===========================================================================
+// Beat counters
+// ===========================================================================
+
+// Bursts of known length while RUNNING count, and bursts while IDLE,
+// HALTED or DONE do not. START clears both counters.
+class ils_test_beat_counters extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  // bursts of the given lengths, all answered before this returns
+  task bursts(int unsigned read_lengths[$], int unsigned write_lengths[$], bit [31:0] host_low,
+              bit unmapped = 1'b0);
+    ils_axi_txn posted[$];
+    bit [31:0] address;
+    address = host_low;
+    foreach (write_lengths[i]) begin
+      posted.push_back(post_write(address, write_lengths[i]));
+      address += write_lengths[i] * TB_AXI_BYTES;
+    end
+    foreach (read_lengths[i])
+      posted.push_back(post_read(host_low + i * TB_AXI_BYTES, read_lengths[i]));
+    if (unmapped) begin
+      posted.push_back(post_read(32'h0003_0000, 3));
+      posted.push_back(post_write(32'h0003_0000, 2));
+    end
+    foreach (posted[i]) env.axi.wait_done(posted[i]);
+  endtask
+
+  virtual task body();
+    bit [31:0] host_low;
+    longint    read_beats;
+    longint    write_beats;
+    longint    host_reads;
+    longint    host_writes;
+
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    emit_long_loop(10, 30);
+    host_low = dmem_byte_address(0, output_base + 128);
+    prepare_model(1'b1);
+    run_model();
+    load_all();
+
+    // before START
+    bursts('{3, 1}, '{2, 2}, host_low);
+
+    // while RUNNING, including two unmapped bursts
+    launch();
+    wait_issued(20);
+    host_reads  = env.axi.read_beats;
+    host_writes = env.axi.write_beats;
+    bursts('{2, 8, 32}, '{1, 4, 16}, host_low, 1'b1);
+    host_reads  = env.axi.read_beats - host_reads;
+    host_writes = env.axi.write_beats - host_writes;
+    if (host_reads != 2 + 8 + 32 + 3 || host_writes != 1 + 4 + 16 + 2)
+      ils_tb_log::error($sformatf("host counted %0d read and %0d write beats", host_reads,
+                                  host_writes));
+    if (env.axil_vif.irq) ils_tb_log::error("the program ended before the bursts were answered");
+
+    // while HALTED
+    env.reg_write(REG_CONTROL, CMD_HALT);
+    wait_state(RUN_HALTED);
+    bursts('{4}, '{4}, host_low);
+    env.reg_write(REG_CONTROL, CMD_RESUME);
+    finish_run();
+
+    // after DONE
+    bursts('{5}, '{3}, host_low);
+    env.read_beats(read_beats, write_beats);
+    if (read_beats != host_reads || write_beats != host_writes)
+      ils_tb_log::error($sformatf("READ_BEATS %0d WRITE_BEATS %0d, %0d and %0d sent while RUNNING",
+                                  read_beats, write_beats, host_reads, host_writes));
+    check_run();
+    env.check_dmem(model, 0, host_low);
+    env.check_dmem(null, host_low, DMEM_BYTES);
+
+    // START clears them
+    code = new();
+    emit_load_inputs(2, 0, 1'b0);
+    void'(code.emit(asm::end_op()));
+    execute(1'b0);
+    env.read_beats(read_beats, write_beats);
+    if (read_beats != 0 || write_beats != 0)
+      ils_tb_log::error($sformatf("READ_BEATS %0d WRITE_BEATS %0d after a run without traffic",
+                                  read_beats, write_beats));
+  endtask
+endclass
+
+// ===========================================================================
+// Debug stops
+// ===========================================================================
+
+// A breakpoint at bundle 0 never matches the fetch past bundle 2047, which
+// faults. Bundle 0 holds END, so a wrapped fetch would show.
+class ils_test_break_fetch_end extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  virtual task body();
+    run_state_e state;
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    code.put(0, asm::bundle(asm::end_op()));
+    code.cursor   = PMEM_DEPTH - 8;
+    code.start_pc = 11'(code.cursor);
+    emit_load_inputs(2, 0, 1'b0);
+    emit_output_pointer();
+    void'(code.emit(.c0(add(2, 0, 1))));
+    void'(code.emit(.ls(store_next(0))));
+    void'(code.emit(.ls(store_next(1))));
+    // the last bundle waits for the add
+    void'(code.emit(.ls(store_next(2))));
+    if (code.cursor != PMEM_DEPTH) ils_tb_log::error("program does not end at bundle 2047");
+    prepare_model(1'b1);
+    run_model();
+    if (model.fault_cause != 4 || model.fault_pc != 32'h800)
+      ils_tb_log::error($sformatf("model fault cause %0d at 0x%0x", model.fault_cause,
+                                  model.fault_pc));
+    load_all();
+    env.reg_write(REG_BREAK, 32'h8000_0000);
+    launch();
+    for (int unsigned n = 0; n < 4; n++) begin
+      wait_stopped(state);
+      if (state != RUN_HALTED) break;
+      ils_tb_log::error($sformatf("halted with PC at the fetch past the end (%0d issued)",
+                                  ils_monitor_hub::issues.size()));
+      stops++;
+      env.reg_write(REG_CONTROL, CMD_RESUME);
+    end
+    finish_run();
+    check_run();
+    env.reg_write(REG_BREAK, 32'h0);
+    env.check_dmem(model);
+  endtask
+endclass
+
+// Breakpoint and STEP on a loop-end bundle, on a bundle stalled on an
+// operand and on a semaphore wait, and HALT while a wait is stalled.
+class ils_test_debug_stops extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  task expect_pc(int unsigned pc, string when);
+    env.reg_expect(REG_PC, pc, $sformatf("PC %s", when), 32'h7FF);
+  endtask
+
+  task step_once(string when);
+    int unsigned earlier;
+    earlier = ils_monitor_hub::issues.size();
+    env.reg_write(REG_CONTROL, CMD_STEP);
+    wait_state(RUN_HALTED);
+    if (ils_monitor_hub::issues.size() != earlier + 1)
+      ils_tb_log::error($sformatf("STEP %s issued %0d bundles", when,
+                                  ils_monitor_hub::issues.size() - earlier));
+  endtask
+
+  virtual task body();
+    int unsigned body_start;
+    int unsigned loop_end;
+    int unsigned stalled;
+    int unsigned wait_break;
+    int unsigned wait_halt;
+
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    emit_load_inputs(4);
+    emit_output_pointer();
+    void'(code.emit(asm::seta(5, AFIELD_PTR, output_base + 64)));
+    void'(code.emit(asm::seta(5, AFIELD_STEP, 2)));
+    body_start = code.cursor + 1;
+    loop_end   = code.cursor + 2;
+    void'(code.emit(asm::loop(loop_end, 3, 1'b1, 5)));
+    void'(code.emit(.c0(mul(4, 0, 1))));
+    void'(code.emit(.ls(asm::mem(L_ST64, 0, 5, AMODE_OFFSET, 0)), .c1(add(5, 1, 2))));
+    void'(code.emit(.c1(asm::cop(C_RSQ, 6, 2))));
+    stalled = code.emit(.ls(store_next(6)));
+    void'(code.emit());
+    wait_break = code.emit(asm::swait(1, 1), .ls(store_next(4)));
+    wait_halt  = code.emit(asm::swait(2, 1), .ls(store_next(5)));
+    void'(code.emit(asm::end_op()));
+
+    prepare_model(1'b1);
+    model.start(code.start_pc);
+    model_result = model.run(model_limit);
+    load_all();
+    env.reg_write(REG_BREAK, 32'h8000_0000 | loop_end);
+    launch();
+
+    // loop end: step on the first pass, resume on the second, step the last
+    for (int unsigned pass = 0; pass < 3; pass++) begin
+      wait_state(RUN_HALTED);
+      expect_pc(loop_end, $sformatf("at the loop-end breakpoint, pass %0d", pass));
+      if (issue_cycle(loop_end, pass) >= 0 || (pass > 0 && issue_cycle(loop_end, pass - 1) < 0))
+        ils_tb_log::error($sformatf("loop end issued a wrong number of times before pass %0d",
+                                    pass));
+      if (pass == 1) begin
+        env.reg_write(REG_CONTROL, CMD_RESUME);
+        continue;
+      end
+      step_once("on the loop end");
+      expect_pc(pass == 0 ? body_start : loop_end + 1, "after the loop-end step");
+      if (pass == 0) env.reg_write(REG_CONTROL, CMD_RESUME);
+    end
+
+    // operand stall
+    env.reg_write(REG_BREAK, 32'h8000_0000 | stalled);
+    env.reg_write(REG_CONTROL, CMD_RESUME);
+    wait_state(RUN_HALTED);
+    expect_pc(stalled, "at the stalled breakpoint");
+    if (issued(stalled)) ils_tb_log::error("the stalled bundle issued before its breakpoint");
+    step_once("on the stalled bundle");
+    expect_pc(stalled + 1, "after the stalled step");
+
+    // semaphore wait, stepped and released by the host
+    env.reg_write(REG_BREAK, 32'h8000_0000 | wait_break);
+    env.reg_write(REG_CONTROL, CMD_RESUME);
+    wait_state(RUN_HALTED);
+    expect_pc(wait_break, "at the semaphore wait breakpoint");
+    env.reg_write(REG_CONTROL, CMD_STEP);
+    env.clocks(60);
+    expect_state(RUN_RUNNING, "STEP on a waiting SWAIT");
+    if (issued(wait_break)) ils_tb_log::error("SWAIT issued with its semaphore at zero");
+    env.reg_write(REG_SEM_ADD + 12'(16 * 1), 1);
+    model.sem_host_add(1, 1);
+    model_result = model.run(model_limit);
+    wait_state(RUN_HALTED);
+    expect_pc(wait_halt, "after the semaphore step");
+
+    // HALT while a wait is stalled
+    env.reg_write(REG_BREAK, 32'h0);
+    env.reg_write(REG_CONTROL, CMD_RESUME);
+    env.clocks(60);
+    expect_state(RUN_RUNNING, "waiting on semaphore 2");
+    env.reg_write(REG_CONTROL, CMD_HALT);
+    wait_state(RUN_HALTED);
+    expect_pc(wait_halt, "after HALT on the waiting SWAIT");
+    if (issued(wait_halt)) ils_tb_log::error("SWAIT issued with its semaphore at zero");
+    env.reg_write(REG_CONTROL, CMD_RESUME);
+    env.clocks(20);
+    expect_state(RUN_RUNNING, "resumed wait on semaphore 2");
+    env.reg_write(REG_SEM_ADD + 12'(16 * 2), 1);
+    model.sem_host_add(2, 1);
+    model_result = model.run(model_limit);
+    finish_run();
+    check_run();
+    env.check_dmem(model);
+  endtask
+endclass
+
+// STEP onto END and onto an illegal bundle, and a breakpoint on the bundle
+// after an END that waits for its operand.
+class ils_test_end_stops extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  function int unsigned emit_case(bit [127:0] last);
+    code = new();
+    emit_load_inputs(2, 0, 1'b0);
+    emit_output_pointer();
+    void'(code.emit(.c1(asm::cop(C_RSQ, 2, 0))));
+    void'(code.emit(.ls(store_next(1))));
+    code.put(code.cursor, last);
+    code.cursor++;
+    code.put(code.cursor, '1);
+    return code.cursor - 1;
+  endfunction
+
+  // breakpoint at the given address, then STEP from it
+  task step_onto(int unsigned pc, run_state_e wanted, string what);
+    run_state_e state;
+    prepare_model(1'b0);
+    run_model();
+    load_all(1'b0);
+    env.reg_write(REG_BREAK, 32'h8000_0000 | pc);
+    launch();
+    wait_state(RUN_HALTED);
+    env.reg_expect(REG_PC, pc, $sformatf("PC before the step onto %s", what), 32'h7FF);
+    env.reg_write(REG_CONTROL, CMD_STEP);
+    wait_stopped(state);
+    if (state != wanted)
+      ils_tb_log::error($sformatf("step onto %s ends %s, expected %s", what, state.name(),
+                                  wanted.name()));
+    env.reg_write(REG_BREAK, 32'h0);
+    finish_run();
+    check_run();
+  endtask
+
+  virtual task body();
+    int unsigned at;
+    run_state_e state;
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    env.load_dmem();
+    prepare_model(1'b1);
+
+    at = emit_case(asm::bundle(asm::end_op(), store_next(2)));
+    step_onto(at, RUN_DONE, "END");
+
+    at = emit_case(asm::bundle({S_ALU, 23'd0, 4'hD}));
+    step_onto(at, RUN_FAULTED, "an illegal bundle");
+    if (model.fault_cause != 1 || model.fault_pc != at)
+      ils_tb_log::error($sformatf("model fault cause %0d at 0x%0x", model.fault_cause,
+                                  model.fault_pc));
+
+    // the stalled END holds the bundle after it in the fetch queue
+    at = emit_case(asm::bundle(asm::end_op(), store_next(2)));
+    code.put(at + 1, '0);
+    prepare_model(1'b0);
+    run_model();
+    load_all(1'b0);
+    env.reg_write(REG_BREAK, 32'h8000_0000 | (at + 1));
+    launch();
+    wait_stopped(state);
+    if (state != RUN_DONE)
+      ils_tb_log::error($sformatf("breakpoint after END: %s, expected DONE", state.name()));
+    if (state == RUN_HALTED) begin
+      stops++;
+      env.reg_write(REG_CONTROL, CMD_RESUME);
+    end
+    env.reg_write(REG_BREAK, 32'h0);
+    finish_run();
+    check_run();
+    env.check_dmem(model);
+  endtask
+endclass
+
+// HALT written at every cycle offset across the END of a short program.
+// A halt that lands before the END halts there, one that lands with it or
+// later is dropped, and the run ends DONE either way.
+class ils_test_halt_end extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  virtual task body();
+    int unsigned end_pc;
+    int unsigned halted;
+    int unsigned ended;
+    run_state_e  state;
+
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    emit_load_inputs(2, 0, 1'b0);
+    emit_output_pointer();
+    void'(code.emit(.c0(add(2, 0, 1))));
+    void'(code.emit(.ls(store_next(0))));
+    end_pc = code.emit(asm::end_op(), .ls(store_next(1)));
+    prepare_model(1'b1);
+    load_all();
+    env.axil.delay_max = 0;
+    halted = 0;
+    ended  = 0;
+    for (int unsigned offset = 0; offset < 24; offset++) begin
+      run_model();
+      launch();
+      env.clocks(offset);
+      env.reg_write(REG_CONTROL, CMD_HALT);
+      wait_stopped(state);
+      if (state == RUN_HALTED) begin
+        halted++;
+        stops++;
+        if (issued(end_pc)) ils_tb_log::error($sformatf("HALTED after END issued (offset %0d)",
+                                                         offset));
+        env.reg_write(REG_CONTROL, CMD_RESUME);
+      end else if (state == RUN_DONE) begin
+        ended++;
+      end else begin
+        ils_tb_log::error($sformatf("HALT at offset %0d: %s", offset, state.name()));
+      end
+      finish_run();
+      check_run();
+      if (ils_tb_log::errors != 0) break;
+    end
+    env.axil.delay_max = 3;
+    ils_tb_log::info($sformatf("halts before END %0d, dropped %0d", halted, ended));
+    if (halted == 0 || ended == 0) ils_tb_log::error("the offsets did not cross the END");
+  endtask
+endclass
+
+// ===========================================================================
+// Interrupts
+// ===========================================================================
+
+// completion and every fault cause, each with its enable bit clear first
+class ils_test_interrupts extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  function void begin_case();
+    code = new();
+    emit_load_inputs(2, 0, 1'b0);
+    emit_output_pointer();
+    void'(code.emit(.ls(store_next(0))));
+  endfunction
+
+  task run_case(string what, bit [31:0] other_enable);
+    run_state_e state;
+    bit [31:0]  wanted;
+    prepare_model(1'b0);
+    run_model();
+    load_all(1'b0);
+    wanted = model_result == ils_model_pkg::STEP_FAULT ? 32'h2 : 32'h1;
+    ils_monitor_hub::clear();
+    ils_monitor_hub::armed = 1'b1;
+    env.reg_write(REG_IRQ_ENABLE, other_enable);
+    env.start(code.start_pc);
+    wait_stopped(state);
+    env.clocks(2);
+    if (env.axil_vif.irq)
+      ils_tb_log::error($sformatf("%s: interrupt high with enable 0x%0x", what, other_enable));
+    env.reg_expect(REG_IRQ_STATUS, wanted, $sformatf("%s: IRQ_STATUS while masked", what));
+    env.reg_write(REG_IRQ_ENABLE, 32'h3);
+    env.clocks(2);
+    if (!env.axil_vif.irq) ils_tb_log::error($sformatf("%s: interrupt low once enabled", what));
+    check_run();
+  endtask
+
+  virtual task body();
+    int unsigned at;
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    env.load_dmem();
+    prepare_model(1'b1);
+
+    begin_case();
+    void'(code.emit(asm::end_op()));
+    run_case("completion", 32'h0);
+    run_case("completion", 32'h2);
+
+    begin_case();
+    void'(code.emit({S_ALU, 23'd0, 4'hF}));
+    run_case("illegal", 32'h1);
+
+    begin_case();
+    at = code.cursor;
+    for (int unsigned level = 0; level < 4; level++) void'(code.emit(asm::loop(at + 8, 2)));
+    code.nops(8);
+    run_case("loop depth", 32'h1);
+
+    begin_case();
+    at = code.cursor;
+    void'(code.emit(asm::loop(at + 3, 2)));
+    void'(code.emit(asm::loop(at + 4, 2)));
+    code.nops(6);
+    run_case("loop nesting", 32'h0);
+
+    code = new();
+    code.cursor   = PMEM_DEPTH - 3;
+    code.start_pc = 11'(code.cursor);
+    emit_load_inputs(2, 0, 1'b0);
+    run_case("fetch end", 32'h1);
+  endtask
+endclass
+
+// ===========================================================================
+// Semaphore races
+// ===========================================================================
+
+// A host update written at every cycle offset across a core post or wait
+// on the same semaphore. Where the host write was answered before the core
+// update, or accepted after it, the order is known and so is the outcome.
+class ils_test_sem_race extends ils_tb_directed;
+  int unsigned post_pc;
+  int unsigned wait_pc;
+
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  task preset(int unsigned sem, int unsigned value);
+    bit [31:0] data;
+    env.reg_read(REG_SEM + 12'(16 * sem), data);
+    env.reg_write(REG_SEM_SUB + 12'(16 * sem), data);
+    env.reg_write(REG_SEM_ADD + 12'(16 * sem), value);
+  endtask
+
+  // host write, with the cycles of its data handshake and response
+  task host_write(bit [11:0] address, bit [31:0] value, output longint accepted,
+                  output longint answered);
+    accepted = -1;
+    answered = -1;
+    fork
+      env.reg_write(address, value);
+      begin
+        while (answered < 0) begin
+          @(posedge env.axil_vif.clk);
+          if (accepted < 0 && env.axil_vif.wvalid && env.axil_vif.wready)
+            accepted = ils_monitor_hub::cycle;
+          if (env.axil_vif.bvalid && env.axil_vif.bready) answered = ils_monitor_hub::cycle;
+        end
+      end
+    join
+  endtask
+
+  // One sweep. sem is raced by the host, which writes value to address.
+  // first_value and first_error are the outcome when the host goes first,
+  // last_value and last_error when the core does.
+  task sweep(string what, int unsigned sem, int unsigned start_value, int unsigned other_value,
+             bit [11:0] address, int unsigned value, int unsigned first_value, bit first_error,
+             int unsigned last_value, bit last_error, bit is_post);
+    int unsigned host_first;
+    int unsigned core_first;
+    int unsigned unknown;
+    for (int unsigned offset = 0; offset < 36; offset++) begin
+      run_state_e state;
+      bit [31:0]  status;
+      bit [31:0]  got;
+      longint     accepted;
+      longint     answered;
+      longint     update;
+      preset(sem, start_value);
+      preset(1 - sem, other_value);
+      env.reg_write(REG_STATUS, 32'h100);
+      ils_monitor_hub::clear();
+      ils_monitor_hub::armed = 1'b1;
+      env.start(0);
+      env.clocks(offset);
+      host_write(address, value, accepted, answered);
+      wait_stopped(state);
+      if (state != RUN_DONE) ils_tb_log::error($sformatf("%s: run ends %s", what, state.name()));
+      update = is_post ? issue_cycle(post_pc) + SEM_POST_DELAY : issue_cycle(wait_pc);
+      env.reg_read(REG_SEM + 12'(16 * sem), got);
+      env.reg_read(REG_STATUS, status);
+      if (answered < update - 1) begin
+        host_first++;
+        if (got != first_value || status[8] != first_error)
+          ils_tb_log::error($sformatf("%s offset %0d, host first: 0x%04x error %0d", what, offset,
+                                      got, status[8]));
+      end else if (accepted > update + 1) begin
+        core_first++;
+        if (got != last_value || status[8] != last_error)
+          ils_tb_log::error($sformatf("%s offset %0d, core first: 0x%04x error %0d", what, offset,
+                                      got, status[8]));
+      end else begin
+        unknown++;
+        if (!((got == first_value && status[8] == first_error) ||
+              (got == last_value && status[8] == last_error)))
+          ils_tb_log::error($sformatf("%s offset %0d, meeting: 0x%04x error %0d", what, offset,
+                                      got, status[8]));
+      end
+      env.reg_write(REG_IRQ_STATUS, 32'h3);
+    end
+    ils_tb_log::info($sformatf("%s: host first %0d, core first %0d, meeting %0d", what,
+                               host_first, core_first, unknown));
+    if (host_first == 0 || core_first == 0)
+      ils_tb_log::error($sformatf("%s: the offsets did not cross the core update", what));
+  endtask
+
+  virtual task body();
+    code.nops(6);
+    post_pc = code.emit(asm::spost(0, 5));
+    code.nops(3);
+    wait_pc = code.emit(asm::swait(1, 3));
+    code.nops(8);
+    void'(code.emit(asm::end_op()));
+    env.load_program(code);
+    env.axil.delay_max = 0;
+    env.reg_write(REG_IRQ_ENABLE, 32'h3);
+
+    // A meeting in one cycle sums exactly, so it gives the host-first result.
+    sweep("host subtract against a post", 0, 16'hFFFD, 3, REG_SEM_SUB + 12'(16 * 0), 4, 16'hFFFE,
+          1'b0, 16'hFFFB, 1'b1, 1'b1);
+
+    // A meeting in one cycle gives 0xFFFE without error, as does core first.
+    sweep("host add against a wait", 1, 16'hFFFF, 0, REG_SEM_ADD + 12'(16 * 1), 2, 16'hFFFC, 1'b1,
+          16'hFFFE, 1'b0, 1'b0);
+    env.axil.delay_max = 3;
+    env.reg_write(REG_STATUS, 32'h100);
+  endtask
+endclass
+
+// Reset while a long program runs and while a write and a read burst are
+// each part way through. AXI4 and AXI4-Lite accesses wait at release, and
+// each must be accepted within the synchronizer's two cycles plus its own
+// latency on an idle core.
+class ils_test_reset_burst extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  // cycles from a register read call to its address handshake
+  task lite_read_latency(output longint latency, output bit [31:0] data, output bit [1:0] resp);
+    longint called;
+    longint accepted;
+    called   = env.axi.cycle;
+    accepted = -1;
+    fork
+      env.axil.read(REG_ID, data, resp);
+      begin
+        while (accepted < 0) begin
+          @(posedge env.axil_vif.clk);
+          if (env.axil_vif.arvalid && env.axil_vif.arready) accepted = env.axi.cycle;
+        end
+      end
+    join
+    latency = accepted - called;
+  endtask
+
+  virtual task body();
+    ils_axi_txn write_txn;
+    ils_axi_txn read_txn;
+    ils_axi_txn idle_write;
+    ils_axi_txn idle_read;
+    longint     released;
+    longint     lite_idle;
+    longint     lite_after;
+    longint     write_idle;
+    longint     read_idle;
+    bit [31:0]  data;
+    bit [1:0]   resp;
+    counters_t  zero;
+
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    emit_long_loop(10, 30);
+    load_all();
+    env.axi.address_delay_max = 0;
+    env.axil.delay_max        = 0;
+
+    // latencies on an idle core
+    idle_write = post_write(dmem_byte_address(0, output_base + 128), 1);
+    env.axi.wait_done(idle_write);
+    idle_read = post_read(dmem_byte_address(0, output_base + 128), 1);
+    env.axi.wait_done(idle_read);
+    write_idle = idle_write.address_cycle - idle_write.queue_cycle;
+    read_idle  = idle_read.address_cycle - idle_read.queue_cycle;
+    lite_read_latency(lite_idle, data, resp);
+
+    // both bursts part way through while the program runs
+    launch();
+    wait_issued(100);
+    write_txn = post_write(dmem_byte_address(0, output_base + 128), 32);
+    read_txn  = post_read(dmem_byte_address(0, input_base), 32);
+    for (int unsigned i = 0; i < 2000; i++) begin
+      if (write_txn.wbeat_cycle.size() >= 2 && read_txn.data.size() >= 2) break;
+      env.clocks(1);
+    end
+    if (write_txn.done || read_txn.done || write_txn.wbeat_cycle.size() < 2 ||
+        read_txn.data.size() < 2)
+      ils_tb_log::error($sformatf("bursts not part way at reset: %0d write and %0d read beats",
+                                  write_txn.wbeat_cycle.size(), read_txn.data.size()));
+    if (env.axil_vif.irq) ils_tb_log::error("the program ended before the reset");
+
+    @(negedge env.reset_vif.clk);
+    env.reset_vif.rst_n = 1'b0;
+    env.clocks(4);
+    @(negedge env.reset_vif.clk);
+    env.reset_vif.rst_n = 1'b1;
+    released = env.axi.cycle;
+    if (!write_txn.lost || !read_txn.lost)
+      ils_tb_log::error("a burst cut by reset was answered in full");
+
+    // every port waits at release
+    write_txn = post_write(dmem_byte_address(0, output_base + 136), 1);
+    read_txn  = post_read(dmem_byte_address(0, output_base + 144), 1);
+    lite_read_latency(lite_after, data, resp);
+    if (resp != AXI_RESP_OKAY || data != ID_VALUE)
+      ils_tb_log::error($sformatf("register read at release gave 0x%08x (%b)", data, resp));
+    env.axi.wait_done(write_txn);
+    env.axi.wait_done(read_txn);
+    if (lite_after > lite_idle + 2)
+      ils_tb_log::error($sformatf("register read accepted %0d cycles after release, %0d when idle",
+                                  lite_after, lite_idle));
+    if (write_txn.address_cycle - released > write_idle + 2)
+      ils_tb_log::error($sformatf("AXI4 write accepted %0d cycles after release, %0d when idle",
+                                  write_txn.address_cycle - released, write_idle));
+    if (read_txn.address_cycle - released > read_idle + 2)
+      ils_tb_log::error($sformatf("AXI4 read accepted %0d cycles after release, %0d when idle",
+                                  read_txn.address_cycle - released, read_idle));
+    if (write_txn.bresp != AXI_RESP_OKAY || read_txn.rresp[0] != AXI_RESP_OKAY)
+      ils_tb_log::error($sformatf("accesses at release answered %b and %b", write_txn.bresp,
+                                  read_txn.rresp[0]));
+    ils_tb_log::info($sformatf(
+                     "accepted after release: register %0d, write %0d, read %0d cycles (idle %0d %0d %0d)",
+                     lite_after, write_txn.address_cycle - released,
+                     read_txn.address_cycle - released, lite_idle, write_idle, read_idle));
+    env.axi.address_delay_max = 3;
+    env.axil.delay_max        = 3;
+
+    // state that reset clears
+    env.reg_expect(REG_STATUS, 32'h0, "STATUS after reset");
+    env.reg_expect(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after reset");
+    if (env.axil_vif.irq) ils_tb_log::error("interrupt high after reset");
+    env.read_counters(zero);
+    if (zero.cycles != 0 || zero.bundles != 0)
+      ils_tb_log::error($sformatf("counters after reset: %s", env.counters_text(zero)));
+
+    // memories are undefined after reset, so everything is loaded again
+    code = new();
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    emit_load_inputs(4, 0, 1'b0);
+    emit_output_pointer();
+    void'(code.emit(.c0(add(4, 0, 1))));
+    void'(code.emit(.ls(store_next(4)), .sc(asm::end_op())));
+    execute();
+    env.check_dmem(model);
+  endtask
+endclass
+
+// ===========================================================================
 // Random programs
 // ===========================================================================
 
@@ -1663,17 +2792,23 @@ class ils_test_random extends ils_tb_directed;
       env.dmem_image[lane][addr32] = generator.dmem_image[lane][addr32];
     host_low = dmem_byte_address(0, generator.dmem_limit32);
 
-    // Semaphores start high at times but stay 256 below the limit. A post
-    // lands five cycles after issue, so a saturating post followed by a
-    // quick SWAIT ends on a value that the model does not time.
+    // Semaphores start low, anywhere, or within a post of the limit, so
+    // that generated posts saturate and set the error bit.
     prepare_model(1'b1);
     for (int unsigned sem = 0; sem < SEM_N; sem++) begin
       int unsigned value;
-      value = rng.below(5) == 0 ? 16'hFE00 + rng.below(256) : rng.below(256);
+      case (rng.below(4))
+        0:       value = rng.below(16);
+        1:       value = rng.below(32'h1_0000);
+        default: value = 16'hFFFF - rng.below(rng.chance(50) ? 8 : 300);
+      endcase
       env.reg_write(REG_SEM_ADD + 12'(16 * sem), value);
       model.sem_host_add(sem, value);
     end
     run_model();
+    ils_tb_log::info($sformatf("semaphores 0x%04x 0x%04x 0x%04x 0x%04x, error %0d",
+                               model.sem_value(0), model.sem_value(1), model.sem_value(2),
+                               model.sem_value(3), model.semaphore_error));
     load_all();
     launch();
     if (with_traffic) begin
@@ -1858,6 +2993,18 @@ function automatic ils_tb_test create_test(string name, bit [63:0] seed, ils_tb_
     `ILS_TB_CASE("axi_decerr", ils_test_axi_decerr)
     `ILS_TB_CASE("pmem_running", ils_test_pmem_running)
     `ILS_TB_CASE("reset_traffic", ils_test_reset_traffic)
+    `ILS_TB_CASE("registers", ils_test_registers)
+    `ILS_TB_CASE("lite_strobes", ils_test_lite_strobes)
+    `ILS_TB_CASE("sem_order", ils_test_sem_order)
+    `ILS_TB_CASE("sem_data", ils_test_sem_data)
+    `ILS_TB_CASE("sem_race", ils_test_sem_race)
+    `ILS_TB_CASE("beat_counters", ils_test_beat_counters)
+    `ILS_TB_CASE("break_fetch_end", ils_test_break_fetch_end)
+    `ILS_TB_CASE("debug_stops", ils_test_debug_stops)
+    `ILS_TB_CASE("end_stops", ils_test_end_stops)
+    `ILS_TB_CASE("halt_end", ils_test_halt_end)
+    `ILS_TB_CASE("interrupts", ils_test_interrupts)
+    `ILS_TB_CASE("reset_burst", ils_test_reset_burst)
     `ILS_TB_CASE("kernel", ils_test_kernel)
     "loop_end_last": begin
       ils_test_loop_end_last test;
