@@ -2805,8 +2805,11 @@ class ils_test_random extends ils_tb_directed;
       env.reg_write(REG_SEM_ADD + 12'(16 * sem), value);
       model.sem_host_add(sem, value);
     end
+    ils_tb_log::info($sformatf("semaphores start at 0x%04x 0x%04x 0x%04x 0x%04x",
+                               model.sem_value(0), model.sem_value(1), model.sem_value(2),
+                               model.sem_value(3)));
     run_model();
-    ils_tb_log::info($sformatf("semaphores 0x%04x 0x%04x 0x%04x 0x%04x, error %0d",
+    ils_tb_log::info($sformatf("semaphores end at 0x%04x 0x%04x 0x%04x 0x%04x, error %0d",
                                model.sem_value(0), model.sem_value(1), model.sem_value(2),
                                model.sem_value(3), model.semaphore_error));
     load_all();
