@@ -601,8 +601,8 @@ module check_model_prog;
     check(saturated > 0, "no generated program saturated a semaphore");
     check(waits_after_post > 0, "no SWAIT issued right after an SPOST to its semaphore");
     check(sticky_all == 5'b11111, $sformatf("flags raised by generated programs %b", sticky_all));
-    $display("generator: %0d programs, %0d bundles issued, %0d saturated a semaphore",
-             programs, dynamic_total, saturated);
+    $display("generator: %0d programs, %0d bundles issued, %0d saturated a semaphore", programs,
+             dynamic_total, saturated);
     $display("generator: %0d waits issued right after their post", waits_after_post);
   endtask
 

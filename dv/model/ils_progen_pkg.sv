@@ -497,7 +497,9 @@ package ils_progen_pkg;
       int unsigned count = chance(30) ? range(64, 255) : range(0, 8);
       int unsigned left = count;
       emit(random_bundle(enc_spost(sem, count), 1'b0));
-      repeat (below(3)) begin
+      repeat (below(
+        3
+      )) begin
         int unsigned take = chance(50) ? left : below(left + 1);
         repeat (chance(50) ? 0 : below(4)) emit(random_bundle());
         emit(random_bundle(enc_swait(sem, take), 1'b0));

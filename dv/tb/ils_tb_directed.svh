@@ -112,10 +112,10 @@ class ils_tb_directed extends ils_tb_test;
   // issue cycle of the count-th issue of a bundle address, -1 when absent
   function longint issue_cycle(int unsigned pc, int unsigned count = 0);
     foreach (ils_monitor_hub::issues[i])
-      if (ils_monitor_hub::issues[i].pc == pc) begin
-        if (count == 0) return ils_monitor_hub::issues[i].cycle;
-        count--;
-      end
+    if (ils_monitor_hub::issues[i].pc == pc) begin
+      if (count == 0) return ils_monitor_hub::issues[i].cycle;
+      count--;
+    end
     return -1;
   endfunction
 
@@ -136,7 +136,7 @@ class ils_tb_directed extends ils_tb_test;
       for (int unsigned unit = 0; unit < TB_AXI_BYTES / 4; unit++) begin
         bit [31:0] here;
         data[unit*32+:32] = rng.next32();
-        here = address + beat * TB_AXI_BYTES + unit * 4;
+        here              = address + beat * TB_AXI_BYTES + unit * 4;
         if (here < DMEM_BYTES)
           env.dmem_image[dmem_lane_of(here)][dmem_addr32_of(here)] = data[unit*32+:32];
       end
@@ -147,8 +147,8 @@ class ils_tb_directed extends ils_tb_test;
   endfunction
 
   function ils_axi_txn post_read(bit [31:0] address, int unsigned beats);
-    return env.axi.post(env.axi.make(1'b0, address, beats, $clog2(TB_AXI_BYTES), AXI_BURST_INCR,
-                                      rng.below(16)));
+    return env.axi.post(
+      env.axi.make(1'b0, address, beats, $clog2(TB_AXI_BYTES), AXI_BURST_INCR, rng.below(16)));
   endfunction
 
   // A long program of nested loops that stores as it goes.

@@ -117,13 +117,19 @@ class ils_tb_env;
         ));
   endtask
 
-  task reg_write_strobe(bit [11:0] address, bit [31:0] data, bit [3:0] strb,
-                        bit [1:0] expect_resp);
+  task reg_write_strobe(bit [11:0] address, bit [31:0] data, bit [3:0] strb, bit [1:0] expect_resp);
     bit [1:0] resp;
     axil.write(address, data, resp, strb);
     if (resp !== expect_resp)
-      ils_tb_log::error($sformatf("register write 0x%03x = 0x%08x strobes %b answered %b, expected %b",
-                                  address, data, strb, resp, expect_resp));
+      ils_tb_log::error($sformatf(
+                        "register write 0x%03x = 0x%08x strobes %b answered %b, %s %b",
+                        address,
+                        data,
+                        strb,
+                        resp,
+                        "expected",
+                        expect_resp
+                        ));
   endtask
 
   task reg_read(bit [11:0] address, output bit [31:0] data,

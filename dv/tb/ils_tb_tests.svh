@@ -1847,7 +1847,7 @@ class ils_test_lite_strobes extends ils_tb_directed;
     partial(REG_SNAPSHOT, 32'h1);
     env.reg_read(REG_BUNDLES, data);
     if (longint'(data) != bundles_first)
-      ils_tb_log::error($sformatf("BUNDLES %0d after partial SNAPSHOT writes, expected the %0d of the first run",
+      ils_tb_log::error($sformatf("BUNDLES %0d after partial SNAPSHOT writes, first run %0d",
                                   data, bundles_first));
 
     // the full checks see every register unchanged, then clear with full writes
@@ -1924,8 +1924,10 @@ class ils_test_sem_order extends ils_tb_directed;
 
     // from zero, each wait needs its post
     for (int unsigned sem = 0; sem < SEM_N; sem++) begin
-      env.reg_write(REG_SEM_SUB + 12'(16 * sem), 16'hFFFB);
-      model.sem_host_sub(sem, 16'hFFFB);
+      bit [31:0] value;
+      env.reg_read(REG_SEM + 12'(16 * sem), value);
+      env.reg_write(REG_SEM_SUB + 12'(16 * sem), value);
+      model.sem_host_sub(sem, model.sem_value(sem));
     end
     env.reg_write(REG_STATUS, 32'h100);
     model.semaphore_error = 1'b0;
@@ -2726,10 +2728,10 @@ class ils_test_reset_burst extends ils_tb_directed;
     if (write_txn.bresp != AXI_RESP_OKAY || read_txn.rresp[0] != AXI_RESP_OKAY)
       ils_tb_log::error($sformatf("accesses at release answered %b and %b", write_txn.bresp,
                                   read_txn.rresp[0]));
-    ils_tb_log::info($sformatf(
-                     "accepted after release: register %0d, write %0d, read %0d cycles (idle %0d %0d %0d)",
-                     lite_after, write_txn.address_cycle - released,
-                     read_txn.address_cycle - released, lite_idle, write_idle, read_idle));
+    ils_tb_log::info($sformatf("after release: register %0d, write %0d, read %0d cycles (%s)",
+                               lite_after, write_txn.address_cycle - released,
+                               read_txn.address_cycle - released,
+                               $sformatf("idle %0d %0d %0d", lite_idle, write_idle, read_idle)));
     env.axi.address_delay_max = 3;
     env.axil.delay_max        = 3;
 
