@@ -2381,33 +2381,45 @@ class ils_test_end_stops extends ils_tb_directed;
   endtask
 endclass
 
-// HALT written at every cycle offset across the END of a short program.
-// A halt that lands before the END halts there, one that lands with it or
-// later is dropped, and the run ends DONE either way.
+// HALT written at every cycle offset of a short program with a loop, an
+// operand stall and END. Some offsets must halt at the loop end and at the
+// stalled bundle. A halt that lands before the END halts there, one that
+// lands with it or later is dropped, and the run ends DONE either way.
 class ils_test_halt_end extends ils_tb_directed;
   function new(string name, bit [63:0] seed, ils_tb_env env);
     super.new(name, seed, env);
   endfunction
 
   virtual task body();
+    int unsigned loop_end;
+    int unsigned stalled;
     int unsigned end_pc;
     int unsigned halted;
     int unsigned ended;
+    int unsigned at_loop_end;
+    int unsigned at_stalled;
     run_state_e  state;
+    bit [31:0]   pc;
 
     env.randomize_dmem_image();
     fill_f32(input_base, 16);
     emit_load_inputs(2, 0, 1'b0);
     emit_output_pointer();
+    loop_end = code.cursor + 2;
+    void'(code.emit(asm::loop(loop_end, 3)));
     void'(code.emit(.c0(add(2, 0, 1))));
     void'(code.emit(.ls(store_next(0))));
-    end_pc = code.emit(asm::end_op(), .ls(store_next(1)));
+    void'(code.emit(.c1(asm::cop(C_RSQ, 3, 1))));
+    stalled = code.emit(.ls(store_next(3)));
+    end_pc  = code.emit(asm::end_op(), .ls(store_next(2)));
     prepare_model(1'b1);
     load_all();
     env.axil.delay_max = 0;
-    halted = 0;
-    ended  = 0;
-    for (int unsigned offset = 0; offset < 24; offset++) begin
+    halted      = 0;
+    ended       = 0;
+    at_loop_end = 0;
+    at_stalled  = 0;
+    for (int unsigned offset = 0; offset < 40; offset++) begin
       run_model();
       launch();
       env.clocks(offset);
@@ -2416,8 +2428,11 @@ class ils_test_halt_end extends ils_tb_directed;
       if (state == RUN_HALTED) begin
         halted++;
         stops++;
-        if (issued(end_pc)) ils_tb_log::error($sformatf("HALTED after END issued (offset %0d)",
-                                                         offset));
+        env.reg_read(REG_PC, pc);
+        if (pc[10:0] == loop_end) at_loop_end++;
+        if (pc[10:0] == stalled) at_stalled++;
+        if (issued(end_pc))
+          ils_tb_log::error($sformatf("HALTED after END issued (offset %0d)", offset));
         env.reg_write(REG_CONTROL, CMD_RESUME);
       end else if (state == RUN_DONE) begin
         ended++;
@@ -2429,8 +2444,11 @@ class ils_test_halt_end extends ils_tb_directed;
       if (ils_tb_log::errors != 0) break;
     end
     env.axil.delay_max = 3;
-    ils_tb_log::info($sformatf("halts before END %0d, dropped %0d", halted, ended));
+    ils_tb_log::info($sformatf("halts %0d (%0d at the loop end, %0d stalled), dropped %0d", halted,
+                               at_loop_end, at_stalled, ended));
     if (halted == 0 || ended == 0) ils_tb_log::error("the offsets did not cross the END");
+    if (at_loop_end == 0 || at_stalled == 0)
+      ils_tb_log::error("no halt at the loop end or at the stalled bundle");
   endtask
 endclass
 
