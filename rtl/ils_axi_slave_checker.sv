@@ -321,6 +321,114 @@ module ils_axi_slave_checker
   end
 
   // ===========================================================================
+  // Response order
+  // ===========================================================================
+  // Bursts the host has issued and not yet seen answered, oldest first. A
+  // write burst is answered once its address and all its data are in, and
+  // read beats carry the id of the oldest open read and end on its length.
+
+  localparam int unsigned ORDER_DEPTH = 16;
+  localparam int unsigned ORDER_PTR_W = $clog2(ORDER_DEPTH);
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [7:0]          len;
+  } order_entry_t;
+
+  order_entry_t [ORDER_DEPTH-1:0] write_order_q;
+  order_entry_t [ORDER_DEPTH-1:0] read_order_q;
+  logic         [ORDER_PTR_W-1:0] write_head_q;
+  logic         [ORDER_PTR_W-1:0] write_tail_q;
+  logic         [ORDER_PTR_W-1:0] read_head_q;
+  logic         [ORDER_PTR_W-1:0] read_tail_q;
+  int unsigned                    write_open_q;
+  int unsigned                    read_open_q;
+  int unsigned                    data_bursts_q;
+  int unsigned                    write_beats_q;
+  int unsigned                    dmem_beats_q;
+  logic         [            7:0] read_beat_q;
+  logic                           aw_take;
+  logic                           w_take;
+  logic                           ar_take;
+  logic                           b_take;
+  logic                           r_take;
+
+  always_comb begin
+    aw_take = fifo_in_valid[FIFO_AW] && fifo_in_ready[FIFO_AW];
+    w_take  = fifo_in_valid[FIFO_W] && fifo_in_ready[FIFO_W];
+    ar_take = fifo_in_valid[FIFO_AR] && fifo_in_ready[FIFO_AR];
+    b_take  = s_axi_bvalid && s_axi_bready;
+    r_take  = s_axi_rvalid && s_axi_rready;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_head_q  <= '0;
+      write_tail_q  <= '0;
+      read_head_q   <= '0;
+      read_tail_q   <= '0;
+      write_open_q  <= 0;
+      read_open_q   <= 0;
+      data_bursts_q <= 0;
+      write_beats_q <= 0;
+      dmem_beats_q  <= 0;
+      read_beat_q   <= '0;
+    end else begin
+      if (aw_take) begin
+        write_order_q[write_tail_q] <= '{id: s_axi_awid, len: s_axi_awlen};
+        write_tail_q                <= write_tail_q + 1'b1;
+      end
+      if (b_take) begin
+        write_head_q <= write_head_q + 1'b1;
+      end
+      if (ar_take) begin
+        read_order_q[read_tail_q] <= '{id: s_axi_arid, len: s_axi_arlen};
+        read_tail_q               <= read_tail_q + 1'b1;
+      end
+      if (r_take) begin
+        read_beat_q <= s_axi_rlast ? '0 : read_beat_q + 1'b1;
+        if (s_axi_rlast) begin
+          read_head_q <= read_head_q + 1'b1;
+        end
+      end
+      write_open_q  <= write_open_q + (aw_take ? 1 : 0) - (b_take ? 1 : 0);
+      read_open_q   <= read_open_q + (ar_take ? 1 : 0) - ((r_take && s_axi_rlast) ? 1 : 0);
+      data_bursts_q <= data_bursts_q + ((w_take && s_axi_wlast) ? 1 : 0) - (b_take ? 1 : 0);
+      write_beats_q <= write_beats_q + (w_take ? 1 : 0);
+      dmem_beats_q  <= dmem_beats_q + (dmem_write_take ? 1 : 0);
+    end
+  end
+
+  a_b_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axi_bvalid |-> (write_open_q != 0) && (data_bursts_q != 0))
+  else $error("write response before its address and last data beat");
+
+  a_b_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axi_bvalid |-> s_axi_bid == write_order_q[write_head_q].id)
+  else $error("write response id out of request order");
+
+  a_r_request :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid |-> read_open_q != 0)
+  else $error("read data with no read open");
+
+  a_r_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axi_rvalid |-> (s_axi_rid == read_order_q[read_head_q].id)
+      && (s_axi_rlast == (read_beat_q == read_order_q[read_head_q].len)))
+  else $error("read beat out of request order or length");
+
+  a_dmem_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) dmem_beats_q <= write_beats_q)
+  else $error("more data memory writes than write beats accepted");
+
+  a_order_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (write_open_q < ORDER_DEPTH) && (read_open_q < ORDER_DEPTH))
+  else $error("more bursts open than the order record holds");
+
+  // ===========================================================================
   // Credits
   // ===========================================================================
 

@@ -39,8 +39,11 @@ module ils_bank_arb_checker
   input logic [     LANES-1:0]              arb_lane_rd_req_m
 );
 
-  // A waiting beat is granted no later than its sixteenth cycle
+  // A waiting beat is granted no later than its sixteenth cycle, and memory
+  // bundles are held back from its eighth. Both numbers are the
+  // specification's, not the package constant the arbiter is built from.
   localparam int unsigned WAIT_BOUND = 16;
+  localparam int unsigned WITHHOLD_WAIT = 8;
 
   // ===========================================================================
   // Reference view of the grant
@@ -216,8 +219,8 @@ module ils_bank_arb_checker
 
   a_withhold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    arb_issue_withhold == ((write_wait_q >= ARB_WITHHOLD_WAIT)
-                           || (read_wait_q >= ARB_WITHHOLD_WAIT)))
+    arb_issue_withhold == ((write_wait_q >= WITHHOLD_WAIT)
+                           || (read_wait_q >= WITHHOLD_WAIT)))
   else $error("issue hold disagrees with the wait counts");
 
   // ===========================================================================

@@ -34,8 +34,10 @@ module ils_arb_formal
   input logic [     LANES-1:0]              slave_arb_rd_lanes
 );
 
-  // Granted no later than the sixteenth waiting cycle
+  // Granted no later than the sixteenth waiting cycle, memory bundles held
+  // back from the eighth
   localparam int unsigned WAIT_BOUND = 16;
+  localparam int unsigned WITHHOLD_WAIT = 8;
 
   // Cycles from issue to the sub-bank claim (address stage at t+3)
   localparam int unsigned CLAIM_DELAY = 3;
@@ -200,8 +202,8 @@ module ils_arb_formal
       read_blocked |= slave_arb_rd_lanes[lane] && lane_arb_core_use_a[lane][slave_arb_rd_sub];
     end
     clash = (slave_arb_wr_sub == slave_arb_rd_sub) && |(write_lanes & slave_arb_rd_lanes);
-    waited_long = (write_wait_q >= WAIT_W'(ARB_WITHHOLD_WAIT))
-                  || (read_wait_q >= WAIT_W'(ARB_WITHHOLD_WAIT));
+    waited_long = (write_wait_q >= WAIT_W'(WITHHOLD_WAIT))
+                  || (read_wait_q >= WAIT_W'(WITHHOLD_WAIT));
   end
 
   // ===========================================================================
