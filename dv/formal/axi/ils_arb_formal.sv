@@ -17,10 +17,10 @@ module ils_arb_formal
   input logic [LANES-1:0][SUB_BANKS-1:0] lane_arb_core_use_a,
 
   // core accesses one cycle later
-  input logic [LANES-1:0]                 core_we_m,
-  input logic [LANES-1:0][     ROW_W-1:0] core_row_m,
-  input logic [LANES-1:0][           1:0] core_mask_m,
-  input logic [LANES-1:0][   VDATA_W-1:0] core_data_m,
+  input logic [LANES-1:0]              core_we_m,
+  input logic [LANES-1:0][  ROW_W-1:0] core_row_m,
+  input logic [LANES-1:0][        1:0] core_mask_m,
+  input logic [LANES-1:0][VDATA_W-1:0] core_data_m,
 
   // head beats of the slave
   input logic                               slave_arb_wr_valid,
@@ -48,22 +48,22 @@ module ils_arb_formal
   // Design
   // ===========================================================================
 
-  logic                                             arb_issue_withhold;
-  logic                                             arb_slave_wr_ready;
-  logic                                             arb_slave_wr_done;
-  logic                                             arb_slave_rd_ready;
-  logic                                             arb_slave_rd_valid;
-  logic [     LANES-1:0][      VDATA_W-1:0]         arb_slave_rd_data;
-  logic [     ROW_W-1:0]                            arb_lane_wr_row_m;
-  logic [SUB_BANK_W-1:0]                            arb_lane_wr_sub_m;
-  logic [     LANES-1:0][              1:0]         arb_lane_wr_mask_m;
-  logic [     LANES-1:0][      VDATA_W-1:0]         arb_lane_wr_data_m;
-  logic [     ROW_W-1:0]                            arb_lane_rd_row_m;
-  logic [SUB_BANK_W-1:0]                            arb_lane_rd_sub_m;
-  logic [     LANES-1:0]                            arb_lane_rd_req_m;
-  logic [     LANES-1:0][      VDATA_W-1:0]         lane_arb_rd_data_d;
-  logic [     LANES-1:0][      VDATA_W-1:0]         core_data_d;
-  logic [     LANES-1:0][    SUB_BANKS-1:0]         core_use_m_q;
+  logic                                 arb_issue_withhold;
+  logic                                 arb_slave_wr_ready;
+  logic                                 arb_slave_wr_done;
+  logic                                 arb_slave_rd_ready;
+  logic                                 arb_slave_rd_valid;
+  logic [     LANES-1:0][  VDATA_W-1:0] arb_slave_rd_data;
+  logic [     ROW_W-1:0]                arb_lane_wr_row_m;
+  logic [SUB_BANK_W-1:0]                arb_lane_wr_sub_m;
+  logic [     LANES-1:0][          1:0] arb_lane_wr_mask_m;
+  logic [     LANES-1:0][  VDATA_W-1:0] arb_lane_wr_data_m;
+  logic [     ROW_W-1:0]                arb_lane_rd_row_m;
+  logic [SUB_BANK_W-1:0]                arb_lane_rd_sub_m;
+  logic [     LANES-1:0]                arb_lane_rd_req_m;
+  logic [     LANES-1:0][  VDATA_W-1:0] lane_arb_rd_data_d;
+  logic [     LANES-1:0][  VDATA_W-1:0] core_data_d;
+  logic [     LANES-1:0][SUB_BANKS-1:0] core_use_m_q;
 
   ils_bank_arb #(
     .LANES     (LANES),
@@ -137,19 +137,19 @@ module ils_arb_formal
   // Harness state
   // ===========================================================================
 
-  logic                   first_q = 1'b1;
-  logic                   write_hold_q;
-  logic                   read_hold_q;
-  logic [     ROW_W-1:0]  write_row_q;
-  logic [SUB_BANK_W-1:0]  write_sub_q;
-  logic [LANES-1:0][1:0]  write_halves_q;
-  logic [LANES-1:0][VDATA_W-1:0] write_data_q;
-  logic [     ROW_W-1:0]  read_row_q;
-  logic [SUB_BANK_W-1:0]  read_sub_q;
-  logic [     LANES-1:0]  read_lanes_q;
-  logic [    WAIT_W-1:0]  write_wait_q;
-  logic [    WAIT_W-1:0]  read_wait_q;
-  logic [CLAIM_DELAY-1:0] withhold_history_q;
+  logic                                first_q = 1'b1;
+  logic                                write_hold_q;
+  logic                                read_hold_q;
+  logic [      ROW_W-1:0]              write_row_q;
+  logic [ SUB_BANK_W-1:0]              write_sub_q;
+  logic [      LANES-1:0][        1:0] write_halves_q;
+  logic [      LANES-1:0][VDATA_W-1:0] write_data_q;
+  logic [      ROW_W-1:0]              read_row_q;
+  logic [ SUB_BANK_W-1:0]              read_sub_q;
+  logic [      LANES-1:0]              read_lanes_q;
+  logic [     WAIT_W-1:0]              write_wait_q;
+  logic [     WAIT_W-1:0]              read_wait_q;
+  logic [CLAIM_DELAY-1:0]              withhold_history_q;
 
   always_ff @(posedge clk) begin
     first_q <= 1'b0;

@@ -38,9 +38,9 @@ module ils_slave_formal
   input logic                  s_axi_rready,
 
   // core claims and program memory
-  input logic [LANES-1:0][SUB_BANKS-1:0] lane_arb_core_use_a,
-  input logic                            debug_host_pmem_en,
-  input logic [AXI_DATA_W-1:0]           pmem_slave_rdata,
+  input logic [     LANES-1:0][SUB_BANKS-1:0] lane_arb_core_use_a,
+  input logic                                 debug_host_pmem_en,
+  input logic [AXI_DATA_W-1:0]                pmem_slave_rdata,
 
   // tagged beat choice
   input logic pick_write,
@@ -125,7 +125,7 @@ module ils_slave_formal
     end
     case (burst)
       BURST_FIXED: return len < 8'd16;
-      BURST_INCR:  return (aligned + span) <= (PAGE_W + 1)'(1 << PAGE_W);
+      BURST_INCR: return (aligned + span) <= (PAGE_W + 1)'(1 << PAGE_W);
       BURST_WRAP:
       return ((len == 8'd1) || (len == 8'd3) || (len == 8'd7) || (len == 8'd15))
              && (({1'b0, addr[PAGE_W-1:0]} & size_mask) == '0);
@@ -158,7 +158,7 @@ module ils_slave_formal
     logic [BUS_OFS_W-1:0] lower;
     logic [BUS_OFS_W-1:0] upper;
     logic [BUS_OFS_W-1:0] size_mask;
-    logic [STRB_W-1:0]    lanes;
+    logic [   STRB_W-1:0] lanes;
 
     size_mask = BUS_OFS_W'((1 << size) - 1);
     lower     = addr[BUS_OFS_W-1:0];
@@ -184,47 +184,47 @@ module ils_slave_formal
   // Design
   // ===========================================================================
 
-  logic                              first_q = 1'b1;
-  logic                              rst_n;
-  logic                              s_axi_awready;
-  logic                              s_axi_wready;
-  logic [  AXI_ID_W-1:0]             s_axi_bid;
-  logic [           1:0]             s_axi_bresp;
-  logic                              s_axi_bvalid;
-  logic                              s_axi_arready;
-  logic [  AXI_ID_W-1:0]             s_axi_rid;
-  logic [AXI_DATA_W-1:0]             s_axi_rdata;
-  logic [           1:0]             s_axi_rresp;
-  logic                              s_axi_rlast;
-  logic                              s_axi_rvalid;
-  logic                              slave_arb_wr_valid;
-  logic [     ROW_W-1:0]             slave_arb_wr_row;
-  logic [SUB_BANK_W-1:0]             slave_arb_wr_sub;
-  logic [LANES-1:0][1:0]             slave_arb_wr_halves;
-  logic [LANES-1:0][VDATA_W-1:0]     slave_arb_wr_data;
-  logic                              arb_slave_wr_ready;
-  logic                              arb_slave_wr_done;
-  logic                              slave_arb_rd_valid;
-  logic [     ROW_W-1:0]             slave_arb_rd_row;
-  logic [SUB_BANK_W-1:0]             slave_arb_rd_sub;
-  logic [     LANES-1:0]             slave_arb_rd_lanes;
-  logic                              arb_slave_rd_ready;
-  logic                              arb_slave_rd_valid;
-  logic [LANES-1:0][VDATA_W-1:0]     arb_slave_rd_data;
-  logic                              arb_issue_withhold;
-  logic [     ROW_W-1:0]             arb_lane_wr_row_m;
-  logic [SUB_BANK_W-1:0]             arb_lane_wr_sub_m;
-  logic [LANES-1:0][1:0]             arb_lane_wr_mask_m;
-  logic [LANES-1:0][VDATA_W-1:0]     arb_lane_wr_data_m;
-  logic [     ROW_W-1:0]             arb_lane_rd_row_m;
-  logic [SUB_BANK_W-1:0]             arb_lane_rd_sub_m;
-  logic [     LANES-1:0]             arb_lane_rd_req_m;
-  logic [LANES-1:0][VDATA_W-1:0]     lane_arb_rd_data_d;
-  logic                              slave_pmem_req;
-  logic                              slave_pmem_we;
-  logic [      PC_W-1:0]             slave_pmem_addr;
-  logic [   BUNDLES-1:0]             slave_pmem_bundle_en;
-  logic [AXI_DATA_W-1:0]             slave_pmem_wdata;
+  logic                               first_q = 1'b1;
+  logic                               rst_n;
+  logic                               s_axi_awready;
+  logic                               s_axi_wready;
+  logic [  AXI_ID_W-1:0]              s_axi_bid;
+  logic [           1:0]              s_axi_bresp;
+  logic                               s_axi_bvalid;
+  logic                               s_axi_arready;
+  logic [  AXI_ID_W-1:0]              s_axi_rid;
+  logic [AXI_DATA_W-1:0]              s_axi_rdata;
+  logic [           1:0]              s_axi_rresp;
+  logic                               s_axi_rlast;
+  logic                               s_axi_rvalid;
+  logic                               slave_arb_wr_valid;
+  logic [     ROW_W-1:0]              slave_arb_wr_row;
+  logic [SUB_BANK_W-1:0]              slave_arb_wr_sub;
+  logic [     LANES-1:0][        1:0] slave_arb_wr_halves;
+  logic [     LANES-1:0][VDATA_W-1:0] slave_arb_wr_data;
+  logic                               arb_slave_wr_ready;
+  logic                               arb_slave_wr_done;
+  logic                               slave_arb_rd_valid;
+  logic [     ROW_W-1:0]              slave_arb_rd_row;
+  logic [SUB_BANK_W-1:0]              slave_arb_rd_sub;
+  logic [     LANES-1:0]              slave_arb_rd_lanes;
+  logic                               arb_slave_rd_ready;
+  logic                               arb_slave_rd_valid;
+  logic [     LANES-1:0][VDATA_W-1:0] arb_slave_rd_data;
+  logic                               arb_issue_withhold;
+  logic [     ROW_W-1:0]              arb_lane_wr_row_m;
+  logic [SUB_BANK_W-1:0]              arb_lane_wr_sub_m;
+  logic [     LANES-1:0][        1:0] arb_lane_wr_mask_m;
+  logic [     LANES-1:0][VDATA_W-1:0] arb_lane_wr_data_m;
+  logic [     ROW_W-1:0]              arb_lane_rd_row_m;
+  logic [SUB_BANK_W-1:0]              arb_lane_rd_sub_m;
+  logic [     LANES-1:0]              arb_lane_rd_req_m;
+  logic [     LANES-1:0][VDATA_W-1:0] lane_arb_rd_data_d;
+  logic                               slave_pmem_req;
+  logic                               slave_pmem_we;
+  logic [      PC_W-1:0]              slave_pmem_addr;
+  logic [   BUNDLES-1:0]              slave_pmem_bundle_en;
+  logic [AXI_DATA_W-1:0]              slave_pmem_wdata;
 
   assign rst_n = !first_q;
 
@@ -358,34 +358,34 @@ module ils_slave_formal
   // Master protocol
   // ===========================================================================
 
-  logic                  aw_hold_q;
-  logic                  w_hold_q;
-  logic                  ar_hold_q;
-  logic                  b_hold_q;
-  logic                  r_hold_q;
-  logic                  wr_beat_hold_q;
-  logic                  rd_beat_hold_q;
-  burst_t                aw_q;
-  burst_t                ar_q;
-  logic [AXI_ADDR_W-1:0] awaddr_q;
-  logic [AXI_ADDR_W-1:0] araddr_q;
-  logic [AXI_DATA_W-1:0] wdata_q;
-  logic [    STRB_W-1:0] wstrb_q;
-  logic                  wlast_q;
-  logic [  AXI_ID_W-1:0] bid_q;
-  logic [           1:0] bresp_q;
-  logic [  AXI_ID_W-1:0] rid_q;
-  logic [AXI_DATA_W-1:0] rdata_q;
-  logic [           1:0] rresp_q;
-  logic                  rlast_q;
-  logic [     ROW_W-1:0] wr_beat_row_q;
-  logic [SUB_BANK_W-1:0] wr_beat_sub_q;
-  logic [LANES-1:0][1:0] wr_beat_halves_q;
-  logic [LANES-1:0][VDATA_W-1:0] wr_beat_data_q;
-  logic [     ROW_W-1:0] rd_beat_row_q;
-  logic [SUB_BANK_W-1:0] rd_beat_sub_q;
-  logic [     LANES-1:0] rd_beat_lanes_q;
-  logic [CLAIM_DELAY-1:0] withhold_history_q;
+  logic                                  aw_hold_q;
+  logic                                  w_hold_q;
+  logic                                  ar_hold_q;
+  logic                                  b_hold_q;
+  logic                                  r_hold_q;
+  logic                                  wr_beat_hold_q;
+  logic                                  rd_beat_hold_q;
+  burst_t                                aw_q;
+  burst_t                                ar_q;
+  logic   [ AXI_ADDR_W-1:0]              awaddr_q;
+  logic   [ AXI_ADDR_W-1:0]              araddr_q;
+  logic   [ AXI_DATA_W-1:0]              wdata_q;
+  logic   [     STRB_W-1:0]              wstrb_q;
+  logic                                  wlast_q;
+  logic   [   AXI_ID_W-1:0]              bid_q;
+  logic   [            1:0]              bresp_q;
+  logic   [   AXI_ID_W-1:0]              rid_q;
+  logic   [ AXI_DATA_W-1:0]              rdata_q;
+  logic   [            1:0]              rresp_q;
+  logic                                  rlast_q;
+  logic   [      ROW_W-1:0]              wr_beat_row_q;
+  logic   [ SUB_BANK_W-1:0]              wr_beat_sub_q;
+  logic   [      LANES-1:0][        1:0] wr_beat_halves_q;
+  logic   [      LANES-1:0][VDATA_W-1:0] wr_beat_data_q;
+  logic   [      ROW_W-1:0]              rd_beat_row_q;
+  logic   [ SUB_BANK_W-1:0]              rd_beat_sub_q;
+  logic   [      LANES-1:0]              rd_beat_lanes_q;
+  logic   [CLAIM_DELAY-1:0]              withhold_history_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -410,28 +410,26 @@ module ils_slave_formal
   end
 
   always_ff @(posedge clk) begin
-    awaddr_q         <= s_axi_awaddr;
-    araddr_q         <= s_axi_araddr;
-    aw_q             <= burst_of(s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize,
-                                 s_axi_awburst);
-    ar_q             <= burst_of(s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize,
-                                 s_axi_arburst);
-    wdata_q          <= s_axi_wdata;
-    wstrb_q          <= s_axi_wstrb;
-    wlast_q          <= s_axi_wlast;
-    bid_q            <= s_axi_bid;
-    bresp_q          <= s_axi_bresp;
-    rid_q            <= s_axi_rid;
-    rdata_q          <= s_axi_rdata;
-    rresp_q          <= s_axi_rresp;
-    rlast_q          <= s_axi_rlast;
-    wr_beat_row_q    <= slave_arb_wr_row;
-    wr_beat_sub_q    <= slave_arb_wr_sub;
+    awaddr_q <= s_axi_awaddr;
+    araddr_q <= s_axi_araddr;
+    aw_q <= burst_of(s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst);
+    ar_q <= burst_of(s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst);
+    wdata_q <= s_axi_wdata;
+    wstrb_q <= s_axi_wstrb;
+    wlast_q <= s_axi_wlast;
+    bid_q <= s_axi_bid;
+    bresp_q <= s_axi_bresp;
+    rid_q <= s_axi_rid;
+    rdata_q <= s_axi_rdata;
+    rresp_q <= s_axi_rresp;
+    rlast_q <= s_axi_rlast;
+    wr_beat_row_q <= slave_arb_wr_row;
+    wr_beat_sub_q <= slave_arb_wr_sub;
     wr_beat_halves_q <= slave_arb_wr_halves;
-    wr_beat_data_q   <= slave_arb_wr_data;
-    rd_beat_row_q    <= slave_arb_rd_row;
-    rd_beat_sub_q    <= slave_arb_rd_sub;
-    rd_beat_lanes_q  <= slave_arb_rd_lanes;
+    wr_beat_data_q <= slave_arb_wr_data;
+    rd_beat_row_q <= slave_arb_rd_row;
+    rd_beat_sub_q <= slave_arb_rd_sub;
+    rd_beat_lanes_q <= slave_arb_rd_lanes;
   end
 
   // Valid held until ready with a stable payload, legal bursts
@@ -439,8 +437,7 @@ module ils_slave_formal
     if (rst_n && aw_hold_q) begin
       assume (s_axi_awvalid);
       assume (s_axi_awaddr == awaddr_q);
-      assume (burst_of(s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst)
-              == aw_q);
+      assume (burst_of(s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst) == aw_q);
     end
     if (rst_n && w_hold_q) begin
       assume (s_axi_wvalid);
@@ -451,8 +448,7 @@ module ils_slave_formal
     if (rst_n && ar_hold_q) begin
       assume (s_axi_arvalid);
       assume (s_axi_araddr == araddr_q);
-      assume (burst_of(s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst)
-              == ar_q);
+      assume (burst_of(s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst) == ar_q);
     end
     if (s_axi_awvalid) begin
       assume (burst_legal(s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst));
@@ -483,7 +479,7 @@ module ils_slave_formal
 
   burst_t [LEDGER_DEPTH-1:0] ledger_q;
   logic   [LEDGER_PTR_W-1:0] ledger_head_q;
-  logic   [LEDGER_PTR_W:0]   ledger_count_q;
+  logic   [  LEDGER_PTR_W:0] ledger_count_q;
   logic                      ledger_data_lead_q;
   logic   [             7:0] w_beat_q;
 
@@ -534,8 +530,8 @@ module ils_slave_formal
       w_beat_q           <= '0;
     end else begin
       if (ledger_push) begin
-        ledger_q[LEDGER_PTR_W'(ledger_head_q + ledger_count_q)] <= ledger_entry;
-        ledger_data_lead_q                                      <= w_push;
+        ledger_q[LEDGER_PTR_W'(ledger_head_q+ledger_count_q)] <= ledger_entry;
+        ledger_data_lead_q                                    <= w_push;
       end
       if (ledger_pop) begin
         ledger_head_q <= ledger_head_q + 1'b1;
@@ -588,33 +584,33 @@ module ils_slave_formal
   // Tagged write beat
   // ===========================================================================
 
-  track_e                    write_track_q;
-  logic   [             7:0] write_beat_q;
-  logic   [    STRB_W-1:0]   write_strb_q;
-  logic   [    OPEN_W-1:0]   write_b_skip_q;
-  logic   [    OPEN_W-1:0]   write_aw_skip_q;
-  logic                      write_aw_known_q;
-  burst_t                    write_burst_q;
-  logic   [             1:0] write_count_q;
+  track_e                   write_track_q;
+  logic   [       7:0]      write_beat_q;
+  logic   [STRB_W-1:0]      write_strb_q;
+  logic   [OPEN_W-1:0]      write_b_skip_q;
+  logic   [OPEN_W-1:0]      write_aw_skip_q;
+  logic                     write_aw_known_q;
+  burst_t                   write_burst_q;
+  logic   [       1:0]      write_count_q;
 
-  logic                      write_pick;
-  logic                      write_aw_capture;
-  logic   [    PAGE_W-1:0]   write_addr;
-  logic   [  LANES-1:0][1:0] write_units;
-  logic                      write_partial;
-  logic                      write_expected;
-  logic   [  LANES-1:0][1:0] tag_hit;
-  logic   [  LANES-1:0][1:0] tag_data;
-  logic                      tag_write;
-  logic                      write_b_head;
+  logic                     write_pick;
+  logic                     write_aw_capture;
+  logic   [PAGE_W-1:0]      write_addr;
+  logic   [ LANES-1:0][1:0] write_units;
+  logic                     write_partial;
+  logic                     write_expected;
+  logic   [ LANES-1:0][1:0] tag_hit;
+  logic   [ LANES-1:0][1:0] tag_data;
+  logic                     tag_write;
+  logic                     write_b_head;
 
   always_comb begin
-    write_pick       = w_take && pick_write && (write_track_q == TRACK_IDLE);
+    write_pick = w_take && pick_write && (write_track_q == TRACK_IDLE);
     write_aw_capture = aw_take && (write_track_q == TRACK_OPEN) && !write_aw_known_q
                        && (write_aw_skip_q == 0);
 
     // units the tagged beat writes: whole 32-bit strobe groups
-    write_addr    = beat_addr(write_burst_q, write_beat_q);
+    write_addr = beat_addr(write_burst_q, write_beat_q);
     write_partial = 1'b0;
     for (int lane = 0; lane < LANES; lane++) begin
       for (int half = 0; half < 2; half++) begin
@@ -630,8 +626,8 @@ module ils_slave_formal
       for (int half = 0; half < 2; half++) begin
         tag_hit[lane][half] = arb_lane_wr_mask_m[lane][half]
                               && (arb_lane_wr_data_m[lane][HALF_W*half+:HALF_W] != '0);
-        tag_data[lane][half] = arb_lane_wr_data_m[lane][HALF_W*half+:HALF_W]
-                               == unit_tag(2 * lane + half);
+        tag_data[lane][half] = arb_lane_wr_data_m[lane][HALF_W*half+:HALF_W] ==
+          unit_tag(2 * lane + half);
       end
     end
     tag_write    = tag_hit != '0;
@@ -650,12 +646,12 @@ module ils_slave_formal
       write_count_q    <= '0;
     end else begin
       if (write_pick) begin
-        write_track_q    <= TRACK_OPEN;
-        write_beat_q     <= w_beat_q;
-        write_strb_q     <= s_axi_wstrb;
-        write_b_skip_q   <= w_open_q - (b_take ? 1'b1 : 1'b0);
+        write_track_q <= TRACK_OPEN;
+        write_beat_q <= w_beat_q;
+        write_strb_q <= s_axi_wstrb;
+        write_b_skip_q <= w_open_q - (b_take ? 1'b1 : 1'b0);
         write_aw_known_q <= w_burst_known;
-        write_burst_q    <= w_burst;
+        write_burst_q <= w_burst;
         write_aw_skip_q  <= ledger_data_lead_q ?
             OPEN_W'(ledger_count_q) - (aw_meets_data ? 1'b1 : 1'b0) : '0;
       end
@@ -699,15 +695,15 @@ module ils_slave_formal
   // Tagged read burst
   // ===========================================================================
 
-  track_e               read_track_q;
-  logic   [OPEN_W-1:0]  read_skip_q;
-  logic   [       7:0]  read_beat_q;
-  burst_t               read_burst_q;
+  track_e                  read_track_q;
+  logic   [    OPEN_W-1:0] read_skip_q;
+  logic   [           7:0] read_beat_q;
+  burst_t                  read_burst_q;
 
-  logic                 read_pick;
-  logic                 read_beat_now;
-  logic   [PAGE_W-1:0]  read_addr;
-  logic   [STRB_W-1:0]  read_lanes;
+  logic                    read_pick;
+  logic                    read_beat_now;
+  logic   [    PAGE_W-1:0] read_addr;
+  logic   [    STRB_W-1:0] read_lanes;
   logic   [AXI_DATA_W-1:0] read_expect;
   logic   [AXI_DATA_W-1:0] read_mask;
 
@@ -718,7 +714,7 @@ module ils_slave_formal
     read_lanes    = active_lanes(read_addr, read_burst_q.size);
     for (int lane = 0; lane < LANES; lane++) begin
       read_expect[VDATA_W*lane+:VDATA_W] = echo_word(
-          read_addr[PAGE_W-1:PAGE_W-ROW_W], read_addr[BUS_OFS_W+SUB_BANK_W-1:BUS_OFS_W], lane);
+        read_addr[PAGE_W-1:PAGE_W-ROW_W], read_addr[BUS_OFS_W+SUB_BANK_W-1:BUS_OFS_W], lane);
     end
     for (int byte_lane = 0; byte_lane < STRB_W; byte_lane++) begin
       read_mask[8*byte_lane+:8] = {8{read_lanes[byte_lane]}};
@@ -734,10 +730,11 @@ module ils_slave_formal
     end else begin
       if (read_pick) begin
         read_track_q <= TRACK_OPEN;
-        read_skip_q  <= ar_open_q - (r_last_take ? 1'b1 : 1'b0);
-        read_beat_q  <= '0;
-        read_burst_q <= burst_of(s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize,
-                                 s_axi_arburst);
+        read_skip_q <= ar_open_q - (r_last_take ? 1'b1 : 1'b0);
+        read_beat_q <= '0;
+        read_burst_q <= burst_of(
+          s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst
+        );
       end
       if (r_take && (read_track_q == TRACK_OPEN)) begin
         if (read_skip_q != 0) begin
@@ -766,8 +763,7 @@ module ils_slave_formal
       assert (!slave_arb_wr_valid && !slave_arb_rd_valid && !slave_pmem_req);
     end else begin
       // harness bounds
-      assert (!ledger_push || ledger_pop
-              || (ledger_count_q != (LEDGER_PTR_W + 1)'(LEDGER_DEPTH)));
+      assert (!ledger_push || ledger_pop || (ledger_count_q != (LEDGER_PTR_W + 1)'(LEDGER_DEPTH)));
       assert ((aw_open_q != '1) && (w_open_q != '1) && (ar_open_q != '1));
     end
   end
