@@ -10,6 +10,8 @@ from the requirements and the architecture alone, by working concrete cases
 through it. Each finding below gives the failing case, its severity, the fix
 taken into the specification and the test or run that covers it. A test
 named here exists in the repository unless the entry says otherwise.
+Findings 17 to 20 came from a later review of the RTL and are handled the
+same way.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -39,7 +41,7 @@ named here exists in the repository unless the entry says otherwise.
      - BRESP on acceptance let the host post a semaphore before its data reached the sub-bank. A post beside a store took effect first.
      - high
      - BRESP is sent after every beat is in the sub-banks. A core post waits ``SEM_POST_DELAY`` cycles, until its stores have landed.
-     - ``test-axi`` BRESP ordering, ``test-issue`` post delay, ``test-top-small`` semaphore_host. The streaming kernel run is not built yet.
+     - ``test-axi`` BRESP ordering, ``test-issue`` post delay, ``test-top-small`` semaphore_host, sem_data, stream (host streaming with random delays)
    * - 5
      - Flags of operations with different latencies reach the sticky register out of bundle order.
      - medium
@@ -74,7 +76,7 @@ named here exists in the repository unless the entry says otherwise.
      - The read-channel load, compute count, chain length and initiation interval were understated, and a reduced build for layout was not feasible.
      - low
      - Figures corrected, read buffer sized to the round trip, layout unit by unit.
-     - Not built yet: kernel throughput run with read-channel utilization
+     - ``test-top-small``, ``test-top-large`` stream (cycles per inversion, compute-slot and read-channel utilization from the counters)
    * - 12
      - A zero-count inner loop whose end is also the outer loop's end skipped the outer end event, losing passes and pointer advances.
      - medium
@@ -100,3 +102,23 @@ named here exists in the repository unless the entry says otherwise.
      - low
      - Both are added to the layout list of the physical plan.
      - Not built yet: layout runs
+   * - 17
+     - The issue decision loaded about 1,500 distribution flops, and a register-count loop setup compared a scalar register for zero in the issue cycle, leaving +1.9 ps of slack before placement.
+     - high
+     - The distribution payload loads whenever a bundle is at the head, and each scalar register keeps a zero-count flag written with the register.
+     - ``test-issue``, ``test-fetch``, ``test-top-small`` register_count, zero_inner. ``make synth-timing`` has not been rerun on the change.
+   * - 18
+     - The model applied a post when its bundle issued and the core five cycles later, so a wait just after a post saw different values near saturation.
+     - medium
+     - Core updates of one semaphore take effect in program order. A wait also stalls while an earlier post to its semaphore is in flight.
+     - ``test-issue`` post-then-wait case, ``test-model``, ``test-top-small`` sem_order and random programs that saturate semaphores
+   * - 19
+     - The fetch-end entry carried program counter 0, so a breakpoint at 0 halted before the fetch-end fault was reported.
+     - medium
+     - Only a bundle read from program memory matches a breakpoint.
+     - ``test-issue`` fetch-end case, ``test-top-small`` break_fetch_end
+   * - 20
+     - AXI4-Lite writes ignored ``wstrb``, so a one-byte write changed the whole register.
+     - medium
+     - A write with any strobe other than all four bytes answers SLVERR and changes nothing.
+     - ``test-fetch`` host strobes, ``test-top-small`` lite_strobes
