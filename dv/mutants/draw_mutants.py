@@ -17,10 +17,14 @@ brackets, replication counts or literal sizes:
   const    a literal changed by one (lowest bit flipped), '0 to '1, '1 to '0
   reset    the value stored in a flop replaced by its reset value
   case     a case item given the action of its neighbouring item
+  cond     the two arms of a conditional operator swapped
+  tie      an instance input of logic type tied to '0 or '1
 
 A line is a candidate only when an operator applies to it. Declarations,
-comments, begin/end lines, port lists, instance connections, loop headers,
-reset tests and synthesis-only branches never are.
+comments, begin/end lines, port lists, parameter connections, instance
+outputs, loop headers, reset tests and synthesis-only branches never are.
+cond and tie joined the list with the second draw, which brought in the
+structural top and the accumulator file.
 """
 
 import argparse
@@ -36,9 +40,8 @@ import tempfile
 # Units, their files and their test targets
 # =============================================================================
 
-# ils_lsu, ils_vrf, ils_acc, ils_csr, ils_debug, ils_lane and ils_vdsp are not
-# in the first draw. They join through a later draw, ils_lsu against test-axi and
-# the others against the top-level tests.
+# The load-store unit runs in the host access bench. The units without a bench
+# of their own run against the short top-level list of the mutant target.
 UNITS = {
     "cmac": ("test-cmac", ["ils_cmac", "ils_cmac_elem", "ils_fma", "ils_fma_lza"]),
     "sfu": ("test-sfu", ["ils_sfu", "ils_sfu_unpack", "ils_sfu_round", "ils_sfu_newton",
@@ -50,6 +53,13 @@ UNITS = {
     "fetch": ("test-fetch", ["ils_fetch", "ils_fetch_queue", "ils_loop_seq", "ils_pmem"]),
     "issue": ("test-issue", ["ils_issue", "ils_decode", "ils_scoreboard", "ils_agu",
                              "ils_scalar"]),
+    "lsu": ("test-axi", ["ils_lsu"]),
+    "vrf": ("test-top-mutant", ["ils_vrf"]),
+    "acc": ("test-top-mutant", ["ils_acc"]),
+    "csr": ("test-top-mutant", ["ils_csr", "ils_csr_counter"]),
+    "debug": ("test-top-mutant", ["ils_debug"]),
+    "lane": ("test-top-mutant", ["ils_lane"]),
+    "vdsp": ("test-top-mutant", ["ils_vdsp"]),
 }
 
 KINDS = ("control", "datapath")
@@ -58,7 +68,7 @@ COLUMNS = ["id", "file", "line", "unit", "kind", "old", "new", "target", "operat
 
 HEADER = """\
 # Deliberate test bugs. Every row below is a fault that is planted on purpose in a
-# copy of the RTL under build/mutants/<id>/ to measure whether the unit tests catch
+# copy of the RTL under build/mutants/<id>/ to measure whether the tests catch
 # it. None of these changes is ever made to the product RTL.
 #
 # draw: {command}
@@ -128,6 +138,8 @@ def classify(destination, condition):
         return "control"
     parts = set(words(destination))
     if parts & STRONG_CONTROL:
+        return "control"
+    if any(part.endswith(("valid", "ready")) for part in parts):
         return "control"
     if parts & DATA_WORDS:
         return "datapath"
@@ -271,6 +283,11 @@ def matching_paren(code, open_index):
 
 ASSIGN = re.compile(r"^(?P<prefix>(assign\s+)?(?P<label>[\w, ]+:\s+)?)"
                     r"(?P<lhs>[A-Za-z_][\w.\[\]:'+\- ]*?)\s*(?P<op><=|=)(?!=)\s*(?P<rhs>.*)$")
+
+
+# one conditional operator whose arms hold no slice, nesting or concatenation
+CONDITIONAL = re.compile(r"^(?P<test>[^?:{}]+?)\s*\?\s*(?P<first>[^?:{}]+?)\s*:\s*"
+                         r"(?P<second>[^?:{}]+)$")
 
 
 def split_code(line):
@@ -469,6 +486,10 @@ def scan_file(path, unit):
                 if neighbour and neighbour[3] == entry[3] and neighbour[2] != entry[2]:
                     label_end = offset + stripped.index(entry[2])
                     mutations.append(("case", code[:label_end] + neighbour[2]))
+            arms = CONDITIONAL.match(rhs)
+            if arms and stripped.endswith(";"):
+                mutations.append(("cond", code[:offset + assign.start("rhs")]
+                                  + f"{arms['test']} ? {arms['second']} : {arms['first']};"))
         elif re.match(r"^return\b", stripped):
             statement_lhs = "return"
             region = (offset + len("return"), len(code))
@@ -493,6 +514,72 @@ def scan_file(path, unit):
     return candidates
 
 
+def logic_inputs(module):
+    """Return the input ports of logic type of an RTL module, or an empty set."""
+    path = pathlib.Path("rtl") / f"{module}.sv"
+    if not path.is_file():
+        return set()
+    ports = set()
+    for raw in path.read_text().splitlines():
+        match = re.match(r"^\s*input\s+logic\b[^;()]*?\b(\w+)\s*,?\s*(//.*)?$", raw)
+        if match:
+            ports.add(match.group(1))
+    return ports
+
+
+def scan_connections(path, unit):
+    """Return the tie candidates among the instance connections of one file."""
+    candidates = []
+    module = None
+    inputs = set()
+    in_ports = False
+    synthesis_only = []
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        code, _ = split_code(raw)
+        stripped = code.strip()
+        directive = re.match(r"^`(ifdef|ifndef|else|endif)\b\s*(\w*)", stripped)
+        if directive:
+            word, name = directive.groups()
+            if word in ("ifdef", "ifndef"):
+                synthesis = name == "SYNTHESIS"
+                synthesis_only.append([synthesis, synthesis and word == "ifdef"])
+            elif word == "else" and synthesis_only and synthesis_only[-1][0]:
+                synthesis_only[-1][1] = not synthesis_only[-1][1]
+            elif word == "endif" and synthesis_only:
+                synthesis_only.pop()
+            continue
+        if any(branch[1] for branch in synthesis_only):
+            continue
+
+        # instance header, with or without parameters
+        header = re.match(r"^(ils_\w+)\s+(#\(|u_\w+\s*\()", stripped)
+        if header:
+            module = header.group(1)
+            inputs = logic_inputs(module)
+            in_ports = header.group(2) != "#("
+            continue
+        if module and re.match(r"^\)\s*u_\w+\s*\($", stripped):
+            in_ports = True
+            continue
+        if module and stripped.startswith(");"):
+            module = None
+            in_ports = False
+            continue
+        if not in_ports:
+            continue
+
+        connection = re.match(r"^\.(\w+)(\s*)\((\w+)\)(,?)$", stripped)
+        if not connection or connection.group(1) not in inputs:
+            continue
+        port, space, _, comma = connection.groups()
+        if port in ("clk", "rst_n"):
+            continue
+        mutations = [("tie", f".{port}{space}({value}){comma}") for value in ("'0", "'1")]
+        candidates.append(Candidate(path.as_posix(), number, unit, classify(port, False),
+                                    stripped, mutations))
+    return candidates
+
+
 # =============================================================================
 # Allocation
 # =============================================================================
@@ -510,24 +597,30 @@ def allocate(weights, total):
     return counts
 
 
-def quotas(candidates, count):
-    """Per unit and kind, half the rows control and half datapath."""
+def quotas(candidates, count, units, minimum, control):
+    """Rows per unit and kind: at least minimum per unit, control rows in total."""
     sizes = collections.Counter((item.unit, item.kind) for item in candidates)
-    result = {}
-    for kind, total in zip(KINDS, (count // 2, count - count // 2)):
-        split = allocate({unit: sizes[(unit, kind)] for unit in UNITS}, total)
-        for unit, value in split.items():
-            result[(unit, kind)] = value
+    totals = {"control": control, "datapath": count - control}
+    result = {(unit, kind): 0 for unit in units for kind in KINDS}
 
-    # every unit gets at least one row, taken from the largest unit of that kind
-    for unit in UNITS:
-        if result[(unit, "control")] + result[(unit, "datapath")] > 0:
-            continue
-        kind = max(KINDS, key=lambda kind: sizes[(unit, kind)])
-        donor = max((other for other in UNITS if other != unit),
-                    key=lambda other: result[(other, kind)])
-        result[(donor, kind)] -= 1
-        result[(unit, kind)] += 1
+    # each unit's minimum alternates between the kinds it has
+    for unit in units:
+        for step in range(minimum):
+            order = KINDS if step % 2 == 0 else KINDS[::-1]
+            kind = next((kind for kind in order if sizes[(unit, kind)] > result[(unit, kind)]),
+                        None)
+            if kind is None:
+                sys.exit(f"draw_mutants: {unit} has fewer than {minimum} candidate lines")
+            result[(unit, kind)] += 1
+    for kind in KINDS:
+        reserved = sum(result[(unit, kind)] for unit in units)
+        if reserved > totals[kind]:
+            sys.exit(f"draw_mutants: the minimum needs {reserved} {kind} rows, "
+                     f"the draw has {totals[kind]}")
+        split = allocate({unit: sizes[(unit, kind)] - result[(unit, kind)] for unit in units},
+                         totals[kind] - reserved)
+        for unit, value in split.items():
+            result[(unit, kind)] += value
     for key, value in result.items():
         if value > sizes[key]:
             sys.exit(f"draw_mutants: {key} needs {value} rows but has {sizes[key]} candidates")
@@ -569,6 +662,9 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--random-source", default="dv/mutants/random_source.bin")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--unit", action="append", default=[],
+                        help="draw from these units only (default every unit)")
+    parser.add_argument("--minimum", type=int, default=1, help="rows per unit at least")
     parser.add_argument("--list", action="store_true",
                         help="print the candidate lines and quotas, write nothing")
     args = parser.parse_args()
@@ -582,19 +678,32 @@ def main():
 
     candidates = []
     digest = hashlib.sha256()
-    for unit, (_, modules) in UNITS.items():
-        for module in modules:
+    units = args.unit or list(UNITS)
+    unknown = sorted(set(units) - set(UNITS))
+    if unknown:
+        sys.exit(f"draw_mutants: unknown unit {', '.join(unknown)}")
+    for unit in units:
+        for module in UNITS[unit][1]:
             path = pathlib.Path("rtl") / f"{module}.sv"
             if not path.is_file():
                 sys.exit(f"draw_mutants: {path} is missing")
             digest.update(path.read_bytes())
             candidates.extend(scan_file(path, unit))
+            candidates.extend(scan_connections(path, unit))
 
     table = pathlib.Path(args.table)
     existing = read_table(table)
     taken = {(row["file"], int(row["line"])) for row in existing}
     candidates = [item for item in candidates if (item.file, item.line) not in taken]
-    wanted = quotas(candidates, args.count)
+
+    # Control rows make up half of the whole table after the draw.
+    if (len(existing) + args.count) % 2:
+        sys.exit("draw_mutants: the table must hold an even number of rows after the draw")
+    control = (len(existing) + args.count) // 2 - sum(
+        row["kind"] == "control" for row in existing)
+    if not 0 <= control <= args.count:
+        sys.exit(f"draw_mutants: {control} control rows needed to keep the table at half")
+    wanted = quotas(candidates, args.count, units, args.minimum, control)
 
     if args.list:
         for item in candidates:
