@@ -1,11 +1,12 @@
 # =============================================================================
-# mutants.mk : Planted-fault campaign against the unit tests
+# mutants.mk : Planted-fault campaign against unit and top-level tests
 # =============================================================================
 
 MUTANTS_BUILD   := $(BUILD)/mutants
 MUTANTS_JOBS    ?= $(shell nproc 2>/dev/null || echo 2)
-MUTANTS_TIMEOUT ?= 5400
-MUTANTS_TARGETS := test-cmac test-sfu test-permute test-axi test-fetch test-issue
+MUTANTS_TIMEOUT ?= 1500
+MUTANTS_TARGETS := test-cmac test-sfu test-permute test-axi test-fetch test-issue \
+                   test-top-mutant
 
 MUTANTS_RUN := $(or $(PYTHON),python3) dv/mutants/run_mutants.py \
                --build $(MUTANTS_BUILD) -j $(MUTANTS_JOBS) --timeout $(MUTANTS_TIMEOUT)
@@ -18,3 +19,39 @@ mutants:
 
 $(addprefix mutants-,$(MUTANTS_TARGETS)): mutants-%:
 	$(MUTANTS_RUN) --target $*
+
+# =============================================================================
+# Top-level mutant target
+# =============================================================================
+
+# The small build with little C++ optimization, because a mutant build is run
+# once for a short list. The list reaches the host registers, run control,
+# semaphores, faults, the lanes and the AXI4 paths of the top level.
+MUTANT_TOP_BUILD := $(BUILD)/top_mutant
+MUTANT_TOP_JOBS  ?= 2
+MUTANT_TOP_LIMIT ?= 300
+MUTANT_TOP_CXX   := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
+MUTANT_TOP_TESTS := \
+  faults:1 halt_step:1 smoke:1 selfcheck:1 register_count:1 halt_abort:1 breakpoint:1 \
+  start_ignored:1 semaphore_host:1 fp_specials:1 f16_overflow:1 permute:1 lane_offset:1 \
+  nested_loops:1 modulo:1 loop_counts:1 axi_contention:1 axi_strobes:1 pmem_strobes:1 \
+  axi_decerr:1 pmem_running:1 reset_traffic:1 \
+  $(addprefix random:,1 2 3 4) random_quiet:101
+
+.PHONY: test-top-mutant
+
+$(MUTANT_TOP_BUILD)/Vils_tb_top: $(TB_RTL_F) $(TB_CHECK_F) $(TB_RTL) $(TB_SOURCES) \
+                                 $(TB_HEADERS) $(TB_DIR)/tb.mk dv/mutants/mutants.mk
+	@mkdir -p $(@D)
+	MAKEFLAGS= $(VERILATOR) $(filter-out -j 0 -CFLAGS -O1,$(TB_VFLAGS)) \
+	  -j $(MUTANT_TOP_JOBS) -MAKEFLAGS "$(MUTANT_TOP_CXX)" $(TB_DEFINES_small) \
+	  -f $(TB_RTL_F) -f $(TB_CHECK_F) $(TB_SOURCES) \
+	  -Mdir $(@D)/obj -o ../Vils_tb_top > $(@D)/build.log 2>&1 || \
+	  { tail -40 $(@D)/build.log; exit 1; }
+
+test-top-mutant:
+	@$(MAKE) --no-print-directory $(MUTANT_TOP_BUILD)/Vils_tb_top || \
+	  { echo "FAIL build top_mutant"; echo "0 passed, 1 failed"; exit 1; }
+	@TB_TARGET=$@ bash $(TB_DIR)/ils_tb_run.sh $(MUTANT_TOP_BUILD) $(MUTANT_TOP_JOBS) \
+	  $(MUTANT_TOP_LIMIT) $(MUTANT_TOP_TESTS)

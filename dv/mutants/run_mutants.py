@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 # =============================================================================
-# run_mutants.py : Runs unit tests against planted RTL faults
+# run_mutants.py : Runs the tests against planted RTL faults
 # =============================================================================
-"""Run the unit tests against the planted faults of the mutant table.
+"""Run the tests against the planted faults of the mutant table.
 
 Results per row:
 
@@ -12,7 +12,7 @@ Results per row:
   no-build  the copy did not compile (no kill, the row must leave the table)
   lint      only the lint step of the target failed (no kill)
   error     the target failed with no check, assertion or watchdog named
-  stale     the old text is no longer at that line
+  stale     the old text is gone from the file or found more than once
   skipped   the target fails without a fault
 
 The last line is "N passed, M failed", where passed counts killed rows and
@@ -100,22 +100,33 @@ def make_copy(root, destination):
 
 
 def apply_fault(copy, row):
-    """Apply the row's change to the copy, return None or why the row is stale."""
+    """Apply the row's change to the copy, return (line used, None or why stale)."""
     path = copy / row["file"]
     if not path.is_file():
-        return f"{row['file']} is gone"
+        return 0, f"{row['file']} is gone"
     lines = path.read_text().split("\n")
-    index = int(row["line"]) - 1
-    current = lines[index] if index < len(lines) else ""
-    if current.split("//", 1)[0].strip() != row["old"]:
-        moved = [str(number) for number, line in enumerate(lines, 1)
-                 if line.split("//", 1)[0].strip() == row["old"]]
-        where = f", the text is now at line {', '.join(moved)}" if moved else ""
-        return f"{row['file']}:{row['line']} no longer holds the old text{where}"
+    recorded = int(row["line"])
+
+    # An edit above the line moves it, so the old text is looked up in the
+    # file when the recorded line no longer holds it.
+    def holds(number):
+        return lines[number - 1].split("//", 1)[0].strip() == row["old"]
+
+    if recorded <= len(lines) and holds(recorded):
+        number = recorded
+    else:
+        found = [number for number in range(1, len(lines) + 1) if holds(number)]
+        if not found:
+            return 0, f"{row['file']}:{recorded} old text is gone from the file"
+        if len(found) > 1:
+            return 0, (f"{row['file']}:{recorded} old text is ambiguous, at lines "
+                       f"{', '.join(str(number) for number in found)}")
+        number = found[0]
+    current = lines[number - 1]
     indent = current[:len(current) - len(current.lstrip())]
-    lines[index] = indent + row["new"]
+    lines[number - 1] = indent + row["new"]
     path.write_text("\n".join(lines))
-    return None
+    return number, None
 
 
 def run_target(copy, target, limit, log_path):
@@ -168,12 +179,15 @@ def classify(copy, status, timed_out, log_path):
         return "error", "target passed without a summary line"
     if build_failed(copy):
         return "no-build", "compile error, see build logs"
-    if any(INNER_TIMEOUT.search(line) for line in output):
-        return "timeout", next(line for line in output if INNER_TIMEOUT.search(line))
+    # A test that ran out of time kills nothing, but another test of the same
+    # target may still have failed through a check.
     evidence = [line.strip() for line in output + named_logs(copy, output)
-                if KILL_EVIDENCE.search(line) and not LINT_FAILURE.match(line)]
+                if KILL_EVIDENCE.search(line) and not LINT_FAILURE.match(line)
+                and not INNER_TIMEOUT.search(line)]
     if evidence:
         return "killed", evidence[0][:160]
+    if any(INNER_TIMEOUT.search(line) for line in output):
+        return "timeout", next(line for line in output if INNER_TIMEOUT.search(line))
     if any(LINT_FAILURE.match(line) for line in output):
         return "lint", next(line for line in output if LINT_FAILURE.match(line))
     return "error", f"target failed (status {status}) with no check named"
@@ -183,13 +197,13 @@ def run_row(root, build, row, limit):
     copy = build / row["id"]
     log_path = build / f"{row['id']}.log"
     make_copy(root, copy)
-    stale = apply_fault(copy, row)
+    line, stale = apply_fault(copy, row)
     if stale:
         shutil.rmtree(copy)
-        return "stale", 0.0, stale
+        return "stale", 0.0, stale, line
     status, seconds, timed_out = run_target(copy, row["target"], limit, log_path)
     result, evidence = classify(copy, status, timed_out, log_path)
-    return result, seconds, evidence
+    return result, seconds, evidence, line
 
 
 def run_baseline(root, build, target, limit):
@@ -199,6 +213,15 @@ def run_baseline(root, build, target, limit):
     status, seconds, timed_out = run_target(copy, target, limit, log_path)
     result, evidence = classify(copy, status, timed_out, log_path)
     return result == "survived", seconds, evidence
+
+
+def where(row, line):
+    """The line a fault went in, with the recorded line when it moved."""
+    if not line:
+        return row["line"]
+    if str(line) == row["line"]:
+        return str(line)
+    return f"{line} (recorded {row['line']})"
 
 
 # =============================================================================
@@ -258,7 +281,7 @@ def main():
                 if row["target"] != target:
                     continue
                 if not passing[target]:
-                    results[row["id"]] = ("skipped", 0.0, f"{target} fails without a fault")
+                    results[row["id"]] = ("skipped", 0.0, f"{target} fails without a fault", 0)
                     continue
                 pending[pool.submit(run_row, snapshot, build, row, args.timeout)] = ("row", row)
 
@@ -288,21 +311,23 @@ def main():
                 try:
                     results[row["id"]] = future.result()
                 except Exception as error:
-                    results[row["id"]] = ("error", 0.0, f"runner: {error}")
-                result, seconds, evidence = results[row["id"]]
+                    results[row["id"]] = ("error", 0.0, f"runner: {error}", 0)
+                result, seconds, evidence, line = results[row["id"]]
                 if result == "killed" and not args.keep:
                     shutil.rmtree(build / row["id"], ignore_errors=True)
-                print(f"{row['id']} {result:<8} {row['target']:<12} {row['file']}:{row['line']} "
-                      f"{row['operator']} ({seconds:.0f} s) {evidence}", flush=True)
+                print(f"{row['id']} {result:<8} {row['target']:<15} {row['file']}:"
+                      f"{where(row, line)} {row['operator']} ({seconds:.0f} s) {evidence}",
+                      flush=True)
 
     # report, in table order
     killed = failed = 0
     with open(build / "results.tsv", "w") as handle:
-        handle.write("id\tresult\tunit\tkind\ttarget\tfile\tline\toperator\tseconds\tevidence\n")
+        handle.write("id\tresult\tunit\tkind\ttarget\tfile\tline\tused\toperator\tseconds\t"
+                     "evidence\n")
         for row in selected:
-            result, seconds, evidence = results[row["id"]]
+            result, seconds, evidence, line = results[row["id"]]
             handle.write("\t".join([row["id"], result, row["unit"], row["kind"], row["target"],
-                                    row["file"], row["line"], row["operator"],
+                                    row["file"], row["line"], str(line or ""), row["operator"],
                                     f"{seconds:.0f}", evidence]) + "\n")
             if result == "skipped":
                 continue
