@@ -32,7 +32,7 @@ import sys
 import time
 
 COLUMNS = ["id", "file", "line", "unit", "kind", "old", "new", "target", "operator", "waiver"]
-COPIED = ["rtl", "dv", "Makefile"]
+COPIED = ["rtl", "dv", "syn", "Makefile"]
 MAX_WAIVERS = 2
 
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed$")
