@@ -14,6 +14,11 @@ Results per row:
   error     the target failed with no check, assertion or watchdog named
   stale     the old text is gone from the file or found more than once
   skipped   the target fails without a fault
+  equivalent  the target passed and the eqy proof named in the waiver closed
+
+A waiver that starts with "eqy:" names a proof in dv/mutants/eqy/<id>.eqy
+that is run on every survivor of that row. Only a closed proof accepts the
+row, and such rows do not count against the waivers.
 
 The last line is "N passed, M failed", where passed counts killed rows and
 failed counts the others, stale and no-build rows included. The exit status
@@ -34,6 +39,8 @@ import time
 COLUMNS = ["id", "file", "line", "unit", "kind", "old", "new", "target", "operator", "waiver"]
 COPIED = ["rtl", "dv", "syn", "Makefile"]
 MAX_WAIVERS = 2
+PROOF_TAG = "eqy:"
+EQY_DONE = re.compile(r"DONE \((PASS|FAIL|UNKNOWN|ERROR)\b")
 
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed$")
 
@@ -193,6 +200,32 @@ def classify(copy, status, timed_out, log_path):
     return "error", f"target failed (status {status}) with no check named"
 
 
+def run_proof(root, build, row, limit):
+    """Run the row's equivalence proof on its copy, return (closed, evidence)."""
+    config = root / "dv" / "mutants" / "eqy" / f"{row['id']}.eqy"
+    if not config.is_file():
+        return False, f"no proof file {config.name}"
+    work = build / f"{row['id']}_eqy"
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir()
+    (work / "gold").symlink_to(root)
+    (work / "gate").symlink_to(build / row["id"])
+    log_path = build / f"{row['id']}_eqy.log"
+    with open(log_path, "w") as log:
+        try:
+            subprocess.run(["eqy", "-f", str(config), "-d", "proof", "-j", "2"], cwd=work,
+                           stdout=log, stderr=subprocess.STDOUT, timeout=limit,
+                           env={**os.environ, "TMPDIR": "/tmp"})
+        except subprocess.TimeoutExpired:
+            return False, "eqy ran out of time"
+    done = [EQY_DONE.search(line) for line in log_path.read_text(errors="replace").splitlines()]
+    done = [match.group(1) for match in done if match]
+    if not done:
+        return False, f"eqy gave no result, see {log_path.name}"
+    return done[-1] == "PASS", f"eqy {done[-1]}, see {log_path.name}"
+
+
 def run_row(root, build, row, limit):
     copy = build / row["id"]
     log_path = build / f"{row['id']}.log"
@@ -201,9 +234,14 @@ def run_row(root, build, row, limit):
     if stale:
         shutil.rmtree(copy)
         return "stale", 0.0, stale, line
+    start = time.monotonic()
     status, seconds, timed_out = run_target(copy, row["target"], limit, log_path)
     result, evidence = classify(copy, status, timed_out, log_path)
-    return result, seconds, evidence, line
+    if result == "survived" and row["waiver"].startswith(PROOF_TAG):
+        closed, proof = run_proof(root, build, row, limit)
+        result = "equivalent" if closed else "survived"
+        evidence = f"{evidence}; {proof}"
+    return result, time.monotonic() - start, evidence, line
 
 
 def run_baseline(root, build, target, limit):
@@ -253,7 +291,8 @@ def main():
     build.mkdir(parents=True, exist_ok=True)
 
     rows = read_table(table)
-    waivers = [row for row in rows if row["waiver"].strip()]
+    waivers = [row for row in rows
+               if row["waiver"].strip() and not row["waiver"].startswith(PROOF_TAG)]
     if len(waivers) > MAX_WAIVERS:
         sys.exit(f"run_mutants: {len(waivers)} waivers in the table, at most {MAX_WAIVERS}")
     targets = {name if name.startswith("test-") else f"test-{name}" for name in args.target}
@@ -313,7 +352,7 @@ def main():
                 except Exception as error:
                     results[row["id"]] = ("error", 0.0, f"runner: {error}", 0)
                 result, seconds, evidence, line = results[row["id"]]
-                if result == "killed" and not args.keep:
+                if result in ("killed", "equivalent") and not args.keep:
                     shutil.rmtree(build / row["id"], ignore_errors=True)
                 print(f"{row['id']} {result:<8} {row['target']:<15} {row['file']}:"
                       f"{where(row, line)} {row['operator']} ({seconds:.0f} s) {evidence}",
@@ -331,7 +370,7 @@ def main():
                                     f"{seconds:.0f}", evidence]) + "\n")
             if result == "skipped":
                 continue
-            if result == "killed":
+            if result in ("killed", "equivalent"):
                 killed += 1
             elif not row["waiver"].strip() or result not in ("survived", "timeout"):
                 failed += 1

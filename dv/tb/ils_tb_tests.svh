@@ -1817,6 +1817,8 @@ class ils_test_selfcheck extends ils_tb_directed;
   endtask
 endclass
 
+`include "ils_tb_mutant_tests.svh"
+
 // ===========================================================================
 // Test table
 // ===========================================================================
@@ -1859,6 +1861,7 @@ function automatic ils_tb_test create_test(string name, bit [63:0] seed, ils_tb_
     `ILS_TB_CASE("pmem_running", ils_test_pmem_running)
     `ILS_TB_CASE("reset_traffic", ils_test_reset_traffic)
     `ILS_TB_CASE("kernel", ils_test_kernel)
+    `ILS_TB_CASE("fault_record", ils_test_fault_record)
     "loop_end_last": begin
       ils_test_loop_end_last test;
       test = new(name, seed, env, 1'b1);

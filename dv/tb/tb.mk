@@ -49,7 +49,7 @@ TB_DIRECTED := \
   smoke selfcheck loop_counts loop_end_last fetch_end loop_stall loop_pointer nested_loops \
   register_count zero_inner modulo lane_offset fp_specials f16_overflow permute stalled_end \
   end_last faults halt_step halt_abort breakpoint start_ignored semaphore_host axi_contention \
-  rready_low axi_strobes pmem_strobes axi_decerr pmem_running reset_traffic
+  rready_low axi_strobes pmem_strobes axi_decerr pmem_running reset_traffic fault_record
 
 # The kernel run is the longest, so it goes first.
 TB_TESTS_small := \
