@@ -85,10 +85,10 @@ the generated model and ``-O0`` for its slow paths, and runs 28 directed
 and random top-level tests, two at a time, with a limit of 300 s per test.
 
 The last run stopped before all rows had run, because the shared machine
-was loaded far beyond its eight cores. Of the 28 rows that finished, 21 were
-killed and 3 survived (m06, m31 and m36). Rows m02, m09 and m40 to m44 ran
-out of wall-clock time, which is no kill, and 16 rows did not start. The
-full count of killed out of drawn rows is therefore still open.
+was loaded far beyond its eight cores. Of the 44 drawn rows, 28 finished.
+18 were killed and 3 survived (m06, m31 and m36). Rows m02, m09 and m40 to
+m44 ran out of wall-clock time, which is no kill, and 16 rows did not start.
+The count of killed out of drawn rows is therefore 18 of 44 for now.
 
 1.3 Survivors and waivers
 -------------------------
