@@ -84,11 +84,12 @@ The targets are listed below.
 the generated model and ``-O0`` for its slow paths, and runs 28 directed
 and random top-level tests, two at a time, with a limit of 300 s per test.
 
-The last run stopped before all rows had run, because the shared machine
-was loaded far beyond its eight cores. Of the 44 drawn rows, 28 finished.
-18 were killed and 3 survived (m06, m31 and m36). Rows m02, m09 and m40 to
-m44 ran out of wall-clock time, which is no kill, and 16 rows did not start.
-The count of killed out of drawn rows is therefore 18 of 44 for now.
+The last full run stopped before all rows had run, because the shared
+machine was loaded far beyond its eight cores, and seven of the new rows were
+then run on their own. Of the 44 drawn rows, 21 were killed and 2 survived
+(m06 and m36, see below). Rows m02, m09, m32, m37 and m42 to m44 ran out of
+wall-clock time, which is no kill, and 14 rows did not start. The count of
+killed out of drawn rows is therefore 21 of 44 for now.
 
 1.3 Survivors and waivers
 -------------------------
@@ -113,9 +114,10 @@ The survivors are listed below.
          idle and f16 cycles, but the next stage reads it only after a valid
          f32 operation has reloaded it. The eqy proof on the permute unit
          did not close before it was stopped.
-   m31   The fault_record test polls FAULT and STATUS while the core drains
-         after an illegal bundle. The fault must not be recorded before the
-         core enters FAULTED. The test has not yet been run on this row.
+   m31   Killed by the fault_record test, which polls FAULT and STATUS while
+         the core drains after an illegal bundle. The fault must not be
+         recorded before the core enters FAULTED. The run of this test
+         without a fault had not finished when this section was written.
    m36   Proved equivalent with eqy and PDR on run control. The state
          register never holds the unused encoding 7, so the default item is
          unreachable. A changed reachable item fails the same proof.
