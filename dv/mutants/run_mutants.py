@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 # =============================================================================
-# run_mutants.py : Runs unit tests against planted RTL faults
+# run_mutants.py : Runs the tests against planted RTL faults
 # =============================================================================
-"""Run the unit tests against the planted faults of the mutant table.
+"""Run the tests against the planted faults of the mutant table.
 
 Results per row:
 
@@ -12,8 +12,13 @@ Results per row:
   no-build  the copy did not compile (no kill, the row must leave the table)
   lint      only the lint step of the target failed (no kill)
   error     the target failed with no check, assertion or watchdog named
-  stale     the old text is no longer at that line
+  stale     the old text is gone from the file or found more than once
   skipped   the target fails without a fault
+  equivalent  the target passed and the eqy proof named in the waiver closed
+
+A waiver that starts with "eqy:" names a proof in dv/mutants/eqy/<id>.eqy
+that is run on every survivor of that row. Only a closed proof accepts the
+row, and such rows do not count against the waivers.
 
 The last line is "N passed, M failed", where passed counts killed rows and
 failed counts the others, stale and no-build rows included. The exit status
@@ -32,8 +37,10 @@ import sys
 import time
 
 COLUMNS = ["id", "file", "line", "unit", "kind", "old", "new", "target", "operator", "waiver"]
-COPIED = ["rtl", "dv", "Makefile"]
+COPIED = ["rtl", "dv", "syn", "Makefile"]
 MAX_WAIVERS = 2
+PROOF_TAG = "eqy:"
+EQY_DONE = re.compile(r"DONE \((PASS|FAIL|UNKNOWN|ERROR)\b")
 
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed$")
 
@@ -100,22 +107,33 @@ def make_copy(root, destination):
 
 
 def apply_fault(copy, row):
-    """Apply the row's change to the copy, return None or why the row is stale."""
+    """Apply the row's change to the copy, return (line used, None or why stale)."""
     path = copy / row["file"]
     if not path.is_file():
-        return f"{row['file']} is gone"
+        return 0, f"{row['file']} is gone"
     lines = path.read_text().split("\n")
-    index = int(row["line"]) - 1
-    current = lines[index] if index < len(lines) else ""
-    if current.split("//", 1)[0].strip() != row["old"]:
-        moved = [str(number) for number, line in enumerate(lines, 1)
-                 if line.split("//", 1)[0].strip() == row["old"]]
-        where = f", the text is now at line {', '.join(moved)}" if moved else ""
-        return f"{row['file']}:{row['line']} no longer holds the old text{where}"
+    recorded = int(row["line"])
+
+    # An edit above the line moves it, so the old text is looked up in the
+    # file when the recorded line no longer holds it.
+    def holds(number):
+        return lines[number - 1].split("//", 1)[0].strip() == row["old"]
+
+    if recorded <= len(lines) and holds(recorded):
+        number = recorded
+    else:
+        found = [number for number in range(1, len(lines) + 1) if holds(number)]
+        if not found:
+            return 0, f"{row['file']}:{recorded} old text is gone from the file"
+        if len(found) > 1:
+            return 0, (f"{row['file']}:{recorded} old text is ambiguous, at lines "
+                       f"{', '.join(str(number) for number in found)}")
+        number = found[0]
+    current = lines[number - 1]
     indent = current[:len(current) - len(current.lstrip())]
-    lines[index] = indent + row["new"]
+    lines[number - 1] = indent + row["new"]
     path.write_text("\n".join(lines))
-    return None
+    return number, None
 
 
 def run_target(copy, target, limit, log_path):
@@ -168,28 +186,62 @@ def classify(copy, status, timed_out, log_path):
         return "error", "target passed without a summary line"
     if build_failed(copy):
         return "no-build", "compile error, see build logs"
-    if any(INNER_TIMEOUT.search(line) for line in output):
-        return "timeout", next(line for line in output if INNER_TIMEOUT.search(line))
+    # A test that ran out of time kills nothing, but another test of the same
+    # target may still have failed through a check.
     evidence = [line.strip() for line in output + named_logs(copy, output)
-                if KILL_EVIDENCE.search(line) and not LINT_FAILURE.match(line)]
+                if KILL_EVIDENCE.search(line) and not LINT_FAILURE.match(line)
+                and not INNER_TIMEOUT.search(line)]
     if evidence:
         return "killed", evidence[0][:160]
+    if any(INNER_TIMEOUT.search(line) for line in output):
+        return "timeout", next(line for line in output if INNER_TIMEOUT.search(line))
     if any(LINT_FAILURE.match(line) for line in output):
         return "lint", next(line for line in output if LINT_FAILURE.match(line))
     return "error", f"target failed (status {status}) with no check named"
+
+
+def run_proof(root, build, row, limit):
+    """Run the row's equivalence proof on its copy, return (closed, evidence)."""
+    config = root / "dv" / "mutants" / "eqy" / f"{row['id']}.eqy"
+    if not config.is_file():
+        return False, f"no proof file {config.name}"
+    work = build / f"{row['id']}_eqy"
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir()
+    (work / "gold").symlink_to(root)
+    (work / "gate").symlink_to(build / row["id"])
+    log_path = build / f"{row['id']}_eqy.log"
+    with open(log_path, "w") as log:
+        try:
+            subprocess.run(["eqy", "-f", str(config), "-d", "proof", "-j", "2"], cwd=work,
+                           stdout=log, stderr=subprocess.STDOUT, timeout=limit,
+                           env={**os.environ, "TMPDIR": "/tmp"})
+        except subprocess.TimeoutExpired:
+            return False, "eqy ran out of time"
+    done = [EQY_DONE.search(line) for line in log_path.read_text(errors="replace").splitlines()]
+    done = [match.group(1) for match in done if match]
+    if not done:
+        return False, f"eqy gave no result, see {log_path.name}"
+    return done[-1] == "PASS", f"eqy {done[-1]}, see {log_path.name}"
 
 
 def run_row(root, build, row, limit):
     copy = build / row["id"]
     log_path = build / f"{row['id']}.log"
     make_copy(root, copy)
-    stale = apply_fault(copy, row)
+    line, stale = apply_fault(copy, row)
     if stale:
         shutil.rmtree(copy)
-        return "stale", 0.0, stale
+        return "stale", 0.0, stale, line
+    start = time.monotonic()
     status, seconds, timed_out = run_target(copy, row["target"], limit, log_path)
     result, evidence = classify(copy, status, timed_out, log_path)
-    return result, seconds, evidence
+    if result == "survived" and row["waiver"].startswith(PROOF_TAG):
+        closed, proof = run_proof(root, build, row, limit)
+        result = "equivalent" if closed else "survived"
+        evidence = f"{evidence}; {proof}"
+    return result, time.monotonic() - start, evidence, line
 
 
 def run_baseline(root, build, target, limit):
@@ -199,6 +251,15 @@ def run_baseline(root, build, target, limit):
     status, seconds, timed_out = run_target(copy, target, limit, log_path)
     result, evidence = classify(copy, status, timed_out, log_path)
     return result == "survived", seconds, evidence
+
+
+def where(row, line):
+    """The line a fault went in, with the recorded line when it moved."""
+    if not line:
+        return row["line"]
+    if str(line) == row["line"]:
+        return str(line)
+    return f"{line} (recorded {row['line']})"
 
 
 # =============================================================================
@@ -230,7 +291,8 @@ def main():
     build.mkdir(parents=True, exist_ok=True)
 
     rows = read_table(table)
-    waivers = [row for row in rows if row["waiver"].strip()]
+    waivers = [row for row in rows
+               if row["waiver"].strip() and not row["waiver"].startswith(PROOF_TAG)]
     if len(waivers) > MAX_WAIVERS:
         sys.exit(f"run_mutants: {len(waivers)} waivers in the table, at most {MAX_WAIVERS}")
     targets = {name if name.startswith("test-") else f"test-{name}" for name in args.target}
@@ -258,7 +320,7 @@ def main():
                 if row["target"] != target:
                     continue
                 if not passing[target]:
-                    results[row["id"]] = ("skipped", 0.0, f"{target} fails without a fault")
+                    results[row["id"]] = ("skipped", 0.0, f"{target} fails without a fault", 0)
                     continue
                 pending[pool.submit(run_row, snapshot, build, row, args.timeout)] = ("row", row)
 
@@ -288,25 +350,27 @@ def main():
                 try:
                     results[row["id"]] = future.result()
                 except Exception as error:
-                    results[row["id"]] = ("error", 0.0, f"runner: {error}")
-                result, seconds, evidence = results[row["id"]]
-                if result == "killed" and not args.keep:
+                    results[row["id"]] = ("error", 0.0, f"runner: {error}", 0)
+                result, seconds, evidence, line = results[row["id"]]
+                if result in ("killed", "equivalent") and not args.keep:
                     shutil.rmtree(build / row["id"], ignore_errors=True)
-                print(f"{row['id']} {result:<8} {row['target']:<12} {row['file']}:{row['line']} "
-                      f"{row['operator']} ({seconds:.0f} s) {evidence}", flush=True)
+                print(f"{row['id']} {result:<8} {row['target']:<15} {row['file']}:"
+                      f"{where(row, line)} {row['operator']} ({seconds:.0f} s) {evidence}",
+                      flush=True)
 
     # report, in table order
     killed = failed = 0
     with open(build / "results.tsv", "w") as handle:
-        handle.write("id\tresult\tunit\tkind\ttarget\tfile\tline\toperator\tseconds\tevidence\n")
+        handle.write("id\tresult\tunit\tkind\ttarget\tfile\tline\tused\toperator\tseconds\t"
+                     "evidence\n")
         for row in selected:
-            result, seconds, evidence = results[row["id"]]
+            result, seconds, evidence, line = results[row["id"]]
             handle.write("\t".join([row["id"], result, row["unit"], row["kind"], row["target"],
-                                    row["file"], row["line"], row["operator"],
+                                    row["file"], row["line"], str(line or ""), row["operator"],
                                     f"{seconds:.0f}", evidence]) + "\n")
             if result == "skipped":
                 continue
-            if result == "killed":
+            if result in ("killed", "equivalent"):
                 killed += 1
             elif not row["waiver"].strip() or result not in ("survived", "timeout"):
                 failed += 1

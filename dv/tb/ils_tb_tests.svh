@@ -2975,6 +2975,8 @@ class ils_test_selfcheck extends ils_tb_directed;
   endtask
 endclass
 
+`include "ils_tb_mutant_tests.svh"
+
 // ===========================================================================
 // Test table
 // ===========================================================================
@@ -3033,6 +3035,7 @@ function automatic ils_tb_test create_test(string name, bit [63:0] seed, ils_tb_
     `ILS_TB_CASE("cover_pairs", ils_test_cover_pairs)
     `ILS_TB_CASE("cover_run_control", ils_test_cover_run_control)
     `ILS_TB_CASE("cover_edges", ils_test_cover_edges)
+    `ILS_TB_CASE("fault_record", ils_test_fault_record)
     "loop_end_last": begin
       ils_test_loop_end_last test;
       test = new(name, seed, env, 1'b1);

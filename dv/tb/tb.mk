@@ -52,7 +52,7 @@ TB_DIRECTED := \
   end_last faults halt_step halt_abort breakpoint start_ignored semaphore_host axi_contention \
   rready_low axi_strobes pmem_strobes axi_decerr pmem_running reset_traffic registers \
   lite_strobes sem_order sem_data sem_race beat_counters break_fetch_end debug_stops end_stops \
-  halt_end interrupts reset_burst cover_pairs cover_run_control cover_edges
+  halt_end interrupts reset_burst cover_pairs cover_run_control cover_edges fault_record
 
 # The kernel run is the longest, so it goes first.
 TB_TESTS_small := \
