@@ -15,7 +15,10 @@ FORMAL_ISSUE_BOUND_cover := bounded, depth 20, smtbmc yices
 FORMAL_TARGETS += formal-issue
 
 .PHONY: formal-issue $(addprefix formal-issue-,$(FORMAL_ISSUE_TASKS))
-formal-issue: $(addprefix formal-issue-,$(FORMAL_ISSUE_TASKS))
+
+# The tasks run side by side on two cores whatever -j the caller gave.
+formal-issue:
+	@$(MAKE) --no-print-directory -j2 $(addprefix formal-issue-,$(FORMAL_ISSUE_TASKS))
 	@echo "formal-issue: passed"
 
 # A task passes only on a DONE line that reads PASS with rc=0 and a status
