@@ -375,8 +375,8 @@ lose data and fail the proof.
 The engine is abc bmc3 from reset, bounded at the depth in the table above,
 for the reason given in 1.2.
 
-4.4 Planted faults
-------------------
+4.4 Planted faults in the AXI4 proofs
+-------------------------------------
 
 Each proof was run once against a copy of the RTL with one planted fault, as
 listed below, and failed as expected. The slave faults sit in a wrapper
