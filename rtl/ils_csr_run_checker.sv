@@ -19,6 +19,7 @@ module ils_csr_run_checker
   input logic       [PC_W-1:0] csr_debug_break_pc,
   input logic                  issue_debug_head_valid,
   input logic       [PC_W-1:0] issue_debug_head_pc,
+  input logic                  issue_debug_head_fetched,
   input logic                  issue_debug_issued,
   input logic                  issue_debug_end,
   input logic                  issue_debug_fault,
@@ -43,7 +44,7 @@ module ils_csr_run_checker
   a_breakpoint :
   assert property (@(posedge clk) disable iff (!rst_n)
     debug_issue_enable && csr_debug_break_en && issue_debug_head_valid
-    && issue_debug_head_pc == csr_debug_break_pc |-> skip_break)
+    && issue_debug_head_fetched && issue_debug_head_pc == csr_debug_break_pc |-> skip_break)
   else $error("ils_debug: issue enabled on the breakpoint bundle %0h", issue_debug_head_pc);
 
   a_step_once :
@@ -83,23 +84,24 @@ module ils_csr_run_checker
 endmodule
 
 bind ils_debug ils_csr_run_checker u_run_checker (
-  .clk                   (clk),
-  .rst_n                 (rst_n),
-  .debug_csr_state       (debug_csr_state),
-  .debug_host_pmem_en    (debug_host_pmem_en),
-  .debug_fetch_start     (debug_fetch_start),
-  .debug_fetch_flush     (debug_fetch_flush),
-  .debug_issue_enable    (debug_issue_enable),
-  .debug_issue_flush     (debug_issue_flush),
-  .debug_issue_start     (debug_issue_start),
-  .debug_csr_clear       (debug_csr_clear),
-  .csr_debug_break_en    (csr_debug_break_en),
-  .csr_debug_break_pc    (csr_debug_break_pc),
-  .issue_debug_head_valid(issue_debug_head_valid),
-  .issue_debug_head_pc   (issue_debug_head_pc),
-  .issue_debug_issued    (issue_debug_issued),
-  .issue_debug_end       (issue_debug_end),
-  .issue_debug_fault     (issue_debug_fault),
-  .step                  (step_q),
-  .skip_break            (skip_break_q)
+  .clk                     (clk),
+  .rst_n                   (rst_n),
+  .debug_csr_state         (debug_csr_state),
+  .debug_host_pmem_en      (debug_host_pmem_en),
+  .debug_fetch_start       (debug_fetch_start),
+  .debug_fetch_flush       (debug_fetch_flush),
+  .debug_issue_enable      (debug_issue_enable),
+  .debug_issue_flush       (debug_issue_flush),
+  .debug_issue_start       (debug_issue_start),
+  .debug_csr_clear         (debug_csr_clear),
+  .csr_debug_break_en      (csr_debug_break_en),
+  .csr_debug_break_pc      (csr_debug_break_pc),
+  .issue_debug_head_valid  (issue_debug_head_valid),
+  .issue_debug_head_pc     (issue_debug_head_pc),
+  .issue_debug_head_fetched(issue_debug_head_fetched),
+  .issue_debug_issued      (issue_debug_issued),
+  .issue_debug_end         (issue_debug_end),
+  .issue_debug_fault       (issue_debug_fault),
+  .step                    (step_q),
+  .skip_break              (skip_break_q)
 );
