@@ -1,23 +1,78 @@
 # =============================================================================
-# config.mk : OpenROAD flow configuration for the large build
+# config.mk : OpenROAD flow configuration by unit
 # =============================================================================
 
 SYN_DIR  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 REPO_DIR := $(abspath $(SYN_DIR)/..)
 
 # -----------------------------------------------------------------------------
+# Units
+# -----------------------------------------------------------------------------
+
+# UNIT picks the block. Without it the whole core is built (large build).
+UNIT ?=
+
+LARGE_PARAMS := LANES 16 DMEM_WORDS 1024 AXI_DATA_W 512 DMEM_MACRO 1
+
+UNIT_TOP_              := ils_vdsp
+UNIT_TOP_bank_arb      := ils_bank_arb
+UNIT_TOP_sfu           := ils_sfu
+UNIT_TOP_cmac          := ils_cmac
+UNIT_TOP_fma           := ils_fma
+UNIT_TOP_vrf           := ils_vrf
+UNIT_TOP_acc           := ils_acc
+UNIT_TOP_fetch         := ils_fetch
+UNIT_TOP_pmem          := ils_pmem
+UNIT_TOP_issue         := ils_issue
+UNIT_TOP_axi_slave     := ils_axi_slave
+UNIT_TOP_csr           := ils_csr
+UNIT_TOP_debug         := ils_debug
+UNIT_TOP_permute       := ils_permute
+UNIT_TOP_permute4      := ils_permute
+UNIT_TOP_lsu           := ils_lsu
+UNIT_TOP_dmem          := ils_dmem
+
+UNIT_PARAMS_           := $(LARGE_PARAMS)
+UNIT_PARAMS_bank_arb   := LANES 16 DMEM_WORDS 1024
+UNIT_PARAMS_fma        := FMT 0 PROD_DELAY 2
+UNIT_PARAMS_vrf        := READ_PORTS 5 WRITE_PORTS 3
+UNIT_PARAMS_pmem       := AXI_DATA_W 512
+UNIT_PARAMS_issue      := LANES 16
+UNIT_PARAMS_axi_slave  := LANES 16 DMEM_WORDS 1024 AXI_DATA_W 512
+UNIT_PARAMS_csr        := LANES 16 DMEM_WORDS 1024 AXI_DATA_W 512
+UNIT_PARAMS_permute    := LANES 16
+UNIT_PARAMS_permute4   := LANES 4
+UNIT_PARAMS_lsu        := DMEM_WORDS 1024
+UNIT_PARAMS_dmem       := DMEM_WORDS 1024 USE_MACRO 1
+
+UNIT_MACROS_           := fakeram7_256x32 fakeram_256x128
+UNIT_MACROS_pmem       := fakeram_256x128
+UNIT_MACROS_dmem       := fakeram7_256x32
+
+# Blocks with macros start emptier, so the rows beside the macros stay usable.
+# Blocks with wide ports are sized by their pins, because the die edge must
+# hold every pin at two tracks apart on M4 and M5.
+UNIT_UTIL_             := 40
+UNIT_UTIL_bank_arb     := 5
+UNIT_UTIL_pmem         := 30
+UNIT_UTIL_dmem         := 30
+
+ifeq ($(origin UNIT_TOP_$(UNIT)),undefined)
+  $(error config.mk: unknown UNIT '$(UNIT)')
+endif
+
+# -----------------------------------------------------------------------------
 # Design
 # -----------------------------------------------------------------------------
 
 export PLATFORM           = asap7
-export DESIGN_NAME        = ils_vdsp
-export DESIGN_NICKNAME    = ils_vdsp
+export DESIGN_NAME        = $(UNIT_TOP_$(UNIT))
+export DESIGN_NICKNAME    = $(if $(UNIT),ils_$(UNIT),ils_vdsp)
 
 export VERILOG_FILES      = $(addprefix $(REPO_DIR)/,$(shell grep -v '^\s*$$' $(REPO_DIR)/rtl/ils_vdsp.f))
 export SDC_FILE           = $(SYN_DIR)/constraint.sdc
 
-# large build
-export VERILOG_TOP_PARAMS = LANES 16 DMEM_WORDS 1024 AXI_DATA_W 512 DMEM_MACRO 1
+export VERILOG_TOP_PARAMS = $(UNIT_PARAMS_$(UNIT))
 
 # -----------------------------------------------------------------------------
 # Synthesis
@@ -25,13 +80,16 @@ export VERILOG_TOP_PARAMS = LANES 16 DMEM_WORDS 1024 AXI_DATA_W 512 DMEM_MACRO 1
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
-export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE     =
 
-# Every lane instance is pointed at one lane module before synthesis. The
-# lane is kept by its size, because SYNTH_KEEP_MODULES would stop the size
-# pass from looking inside it and flatten every unit of the lane.
+# The whole core keeps the lane hierarchy. Every instance of the lane is
+# pointed at one lane module before synthesis. The lane is kept by its size,
+# because SYNTH_KEEP_MODULES would stop the size pass from looking inside it
+# and flatten every unit of the lane. A unit is flattened.
+ifeq ($(UNIT),)
+export SYNTH_HIERARCHICAL = 1
 export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/share_lanes.tcl
+endif
 
 # Other jobs share the machine, so synthesis takes at most four cores.
 export NUM_CORES         := $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
@@ -40,10 +98,9 @@ export NUM_CORES         := $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
 # Memory macros
 # -----------------------------------------------------------------------------
 
-export ADDITIONAL_LEFS    = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
-                            $(PLATFORM_DIR)/lef/fakeram_256x128.lef
-export ADDITIONAL_LIBS    = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
-                            $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib
+UNIT_MACROS               = $(UNIT_MACROS_$(UNIT))
+export ADDITIONAL_LEFS    = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS    = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY    = fake.*
 export MACRO_PLACE_HALO   = 2 2
 
@@ -55,3 +112,19 @@ export CORNER             = WC
 export CORNERS            = WC BC
 export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan
+# -----------------------------------------------------------------------------
+
+export CORE_UTILIZATION   = $(or $(UNIT_UTIL_$(UNIT)),$(UNIT_UTIL_))
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY      = 0.60
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+
+# Slack by corner and unrouted nets, read by the layout check
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_report.tcl

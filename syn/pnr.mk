@@ -1,0 +1,67 @@
+# =============================================================================
+# pnr.mk : Layout of the units through the OpenROAD flow
+# =============================================================================
+
+PNR_BUILD  ?= $(BUILD)/pnr
+PNR_CONFIG := $(abspath syn/config.mk)
+PNR_CHECK  := $(abspath syn/pnr_check.py)
+
+# Units in order of size, smallest first. The whole core and the
+# multiply-accumulate slot are past 40,000 cells, so the slot is laid out as
+# its single-precision FMA and the core is not laid out whole.
+PNR_UNITS  ?= debug acc lsu dmem pmem fetch csr bank_arb sfu issue axi_slave \
+              vrf permute fma
+
+pnr_dir     = $(PNR_BUILD)/$(1)
+pnr_nick    = ils_$(1)
+pnr_reports = $(call pnr_dir,$(1))/reports/asap7/$(call pnr_nick,$(1))/base
+pnr_logs    = $(call pnr_dir,$(1))/logs/asap7/$(call pnr_nick,$(1))/base
+
+# Yosys's abc stalls when TERM is unset or TMPDIR is a long path
+PNR_ENV  := TMPDIR=/tmp TERM=$${TERM:-dumb}
+pnr_flow  = $(MAKE) --no-print-directory -C $(call pnr_dir,$(1)) -f $(FLOW_HOME)/Makefile \
+            DESIGN_CONFIG=$(PNR_CONFIG) UNIT=$(1)
+
+.PHONY: pnr pnr-check
+
+# =============================================================================
+# Layout
+# =============================================================================
+
+ifneq ($(UNIT),)
+
+# The flow log stays in the build folder. The check runs on whatever the
+# flow left, so a failed step shows as a missing report.
+pnr:
+	@mkdir -p $(call pnr_dir,$(UNIT))
+	@start=$$(date +%s); \
+	$(PNR_ENV) nice $(call pnr_flow,$(UNIT)) > $(call pnr_dir,$(UNIT))/flow.log 2>&1; \
+	status=$$?; \
+	echo "flow exit $$status after $$(( $$(date +%s) - start )) s" > $(call pnr_dir,$(UNIT))/runtime.txt; \
+	cat $(call pnr_dir,$(UNIT))/runtime.txt; \
+	test $$status -eq 0 || tail -5 $(call pnr_dir,$(UNIT))/flow.log
+	@$(MAKE) --no-print-directory pnr-check UNIT=$(UNIT)
+
+pnr-check:
+	@$(PYTHON) $(PNR_CHECK) $(call pnr_reports,$(UNIT)) $(call pnr_logs,$(UNIT))
+
+else
+
+# Units run one after another, so each has the machine's memory to itself
+pnr:
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  echo "== $$unit"; \
+	  $(MAKE) --no-print-directory pnr UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	test -z "$$failed" || { echo "pnr: failed$$failed"; exit 1; }; \
+	echo "pnr: $(words $(PNR_UNITS)) units passed"
+
+pnr-check:
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-check UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	test -z "$$failed" || { echo "pnr-check: failed$$failed"; exit 1; }
+
+endif
