@@ -15,7 +15,7 @@ set design_name [current_design]
 
 set clk_period    2500
 set io_max_ratio  0.30
-set io_min_delay  0
+set io_min_delay  25
 
 # Core clock, 400 MHz at the slow corner
 create_clock -name core_clock -period $clk_period [get_ports clk]
@@ -24,19 +24,39 @@ create_clock -name core_clock -period $clk_period [get_ports clk]
 # Ports
 # -----------------------------------------------------------------------------
 
+# Port delays are taken from the clock pin of one flop of the block. The
+# flops on the other side of a port sit on the same clock tree, so after
+# clock tree synthesis they see about the same insertion delay, which would
+# otherwise show as a hold violation on every input. Before the tree is
+# built the pin is ideal and the delays start at the clock edge.
+set reference_pins {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  lappend reference_pins [get_full_name $pin]
+}
+if { [llength $reference_pins] == 0 } {
+  error "constraint.sdc: $design_name has no flop to take port delays from"
+}
+set reference_pin [get_pins [lindex [lsort $reference_pins] 0]]
+
 set data_inputs [all_inputs -no_clocks]
 
 # Logic outside the block takes up to 30 % of the cycle before an input. At
 # the core boundary that is the host bus, and inside the core the driving
 # unit, whose own output budget is the same 30 %.
-set_input_delay  -max [expr {$clk_period * $io_max_ratio}] -clock core_clock $data_inputs
-# The driving flops launch at the clock edge at the earliest, so the minimum is zero
-set_input_delay  -min $io_min_delay -clock core_clock $data_inputs
+set_input_delay  -max [expr {$clk_period * $io_max_ratio}] -clock core_clock \
+  -reference_pin $reference_pin $data_inputs
+# An input changes no earlier than the clock-to-output delay of the driving
+# flop, which is about 30 ps for the fastest ASAP7 flop at the fast corner.
+set_input_delay  -min $io_min_delay -clock core_clock \
+  -reference_pin $reference_pin $data_inputs
 
 # Logic outside the block takes up to 30 % of the cycle after an output
-set_output_delay -max [expr {$clk_period * $io_max_ratio}] -clock core_clock [all_outputs]
-# The capturing flops need no hold margin beyond the clock edge
-set_output_delay -min $io_min_delay -clock core_clock [all_outputs]
+set_output_delay -max [expr {$clk_period * $io_max_ratio}] -clock core_clock \
+  -reference_pin $reference_pin [all_outputs]
+# An output must hold for the same 25 ps that every input assumes, so the
+# negative value makes it a hold requirement after the clock edge.
+set_output_delay -min [expr {-$io_min_delay}] -clock core_clock \
+  -reference_pin $reference_pin [all_outputs]
 
 # -----------------------------------------------------------------------------
 # Exceptions

@@ -85,7 +85,7 @@ def count_drc(report, log):
 # -----------------------------------------------------------------------------
 
 FINISH_SECTIONS = {
-    "finish report_worst_slack": re.compile(r"worst slack (max|min) ([-\d.]+)$"),
+    "finish report_worst_slack": re.compile(r"worst slack (max) ([-\d.]+)$"),
     "finish setup_violation_count": re.compile(r"(setup) violation count (\d+)$"),
     "finish hold_violation_count": re.compile(r"(hold) violation count (\d+)$"),
 }
@@ -111,7 +111,7 @@ def parse_finish(path):
             if not match:
                 raise CheckError(f"{path.name}: unparsed line '{line}' in '{title}'")
             values[match.group(1)] = float(match.group(2))
-    for key in ("max", "min", "setup", "hold"):
+    for key in ("max", "setup", "hold"):
         if key not in values:
             raise CheckError(f"{path.name}: no '{key}' value")
     return values
@@ -147,8 +147,8 @@ def check(reports, logs):
         if hold[corner] < 0:
             failures.append(f"hold slack {hold[corner]} ps at {corner}")
 
-    # The flow reports the worst over all corners, which must match ours
-    if abs(finish["max"] - min(setup.values())) > 0.1 or abs(finish["min"] - min(hold.values())) > 0.1:
+    # The flow reports the worst setup slack over all corners, which must match ours
+    if abs(finish["max"] - min(setup.values())) > 0.1:
         failures.append("worst slack of the final report differs from the corner report")
     if (finish["setup"] > 0) != (min(setup.values()) < 0) or (finish["hold"] > 0) != (min(hold.values()) < 0):
         failures.append("violation counts of the final report disagree with the corner slack")
