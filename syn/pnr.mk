@@ -30,9 +30,11 @@ pnr_flow  = $(MAKE) --no-print-directory -C $(call pnr_dir,$(1)) -f $(FLOW_HOME)
 
 ifneq ($(UNIT),)
 
-# The flow log stays in the build folder. The check runs on whatever the
-# flow left, so a failed step shows as a missing report.
+# Every layout starts from an empty build folder, so no report of an earlier
+# run is read. The check runs on whatever the flow left, so a failed step
+# shows as a missing report.
 pnr:
+	@rm -rf $(addprefix $(call pnr_dir,$(UNIT))/,logs objects reports results)
 	@mkdir -p $(call pnr_dir,$(UNIT))
 	@start=$$(date +%s); \
 	$(PNR_ENV) nice $(call pnr_flow,$(UNIT)) > $(call pnr_dir,$(UNIT))/flow.log 2>&1; \
