@@ -54,6 +54,7 @@ UNIT_MACROS_dmem       := fakeram7_256x32
 # hold every pin at two tracks apart on M4 and M5.
 UNIT_UTIL_             := 40
 UNIT_UTIL_bank_arb     := 5
+UNIT_UTIL_axi_slave    := 25
 UNIT_UTIL_pmem         := 30
 UNIT_UTIL_dmem         := 30
 
