@@ -6,11 +6,12 @@ PNR_BUILD  ?= $(BUILD)/pnr
 PNR_CONFIG := $(abspath syn/config.mk)
 PNR_CHECK  := $(abspath syn/pnr_check.py)
 
-# Units in order of size, smallest first. The whole core and the
-# multiply-accumulate slot are past 40,000 cells, so the slot is laid out as
-# its single-precision FMA and the core is not laid out whole.
-PNR_UNITS  ?= debug acc lsu dmem pmem fetch csr bank_arb sfu issue axi_slave \
-              vrf permute fma
+# Units in order of size, smallest first. The whole core, the
+# multiply-accumulate slot and the permute unit at sixteen lanes are past
+# 40,000 cells, so the core is laid out unit by unit, the slot as its
+# single-precision FMA and the permute unit at four lanes.
+PNR_UNITS  ?= debug acc lsu dmem bank_arb pmem fetch csr issue axi_slave vrf \
+              sfu permute4 fma
 
 pnr_dir     = $(PNR_BUILD)/$(1)
 pnr_nick    = ils_$(1)
@@ -31,8 +32,8 @@ pnr_flow  = $(MAKE) --no-print-directory -C $(call pnr_dir,$(1)) -f $(FLOW_HOME)
 ifneq ($(UNIT),)
 
 # Every layout starts from an empty build folder, so no report of an earlier
-# run is read. The check runs on whatever the flow left, so a failed step
-# shows as a missing report.
+# run is read. The check also runs after a failed flow, to name what is
+# missing, and the target then fails.
 pnr:
 	@rm -rf $(addprefix $(call pnr_dir,$(UNIT))/,logs objects reports results)
 	@mkdir -p $(call pnr_dir,$(UNIT))
@@ -41,8 +42,8 @@ pnr:
 	status=$$?; \
 	echo "flow exit $$status after $$(( $$(date +%s) - start )) s" > $(call pnr_dir,$(UNIT))/runtime.txt; \
 	cat $(call pnr_dir,$(UNIT))/runtime.txt; \
-	test $$status -eq 0 || tail -5 $(call pnr_dir,$(UNIT))/flow.log
-	@$(MAKE) --no-print-directory pnr-check UNIT=$(UNIT)
+	test $$status -eq 0 || tail -5 $(call pnr_dir,$(UNIT))/flow.log; \
+	$(MAKE) --no-print-directory pnr-check UNIT=$(UNIT) && test $$status -eq 0
 
 pnr-check:
 	@$(PYTHON) $(PNR_CHECK) $(call pnr_reports,$(UNIT)) $(call pnr_logs,$(UNIT))
