@@ -6,10 +6,10 @@ PNR_BUILD  ?= $(BUILD)/pnr
 PNR_CONFIG := $(abspath syn/config.mk)
 PNR_CHECK  := $(abspath syn/pnr_check.py)
 
-# Units in order of size, smallest first. The whole core, the
-# multiply-accumulate slot and the permute unit at sixteen lanes are past
-# 40,000 cells, so the core is laid out unit by unit, the slot as its
-# single-precision FMA and the permute unit at four lanes.
+# Units in order of size, smallest first. The whole core and the
+# multiply-accumulate slot are past 40,000 cells, so the core is laid out unit
+# by unit and the slot as its single-precision FMA. The permute unit has
+# about 30,000 cells at four lanes already, so it is laid out at four lanes.
 PNR_UNITS  ?= debug acc lsu dmem bank_arb pmem fetch csr issue axi_slave vrf \
               sfu permute4 fma
 
