@@ -205,7 +205,14 @@ coverage exclusion list. The known bins are given below.
    Distance 0 between special function,          These operations all use compute slot 1,
    exchange and reduction of different classes   which holds one operation per bundle
    (six bins)
+   INCR bursts of 17 to 256 beats below the bus  Not hit yet, because the random AXI4 traffic
+   width (four read and two write bins)          draws at most 16 beats. These bins are
+                                                 reachable and still need a test.
    ============================================= ============================================
+
+The coverage figures merge the unit tests and the small build's top-level
+tests. The large build's top-level tests run without coverage, because its
+coverage model takes over half an hour to compile.
 
 3.4 Tests for cover points
 --------------------------

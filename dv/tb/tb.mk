@@ -8,6 +8,11 @@ TB_CHECK_F  ?= rtl/ils_vdsp_checkers.f
 TB_JOBS     ?= $(shell nproc)
 TB_TIMEOUT  ?= 1800
 TB_COVERAGE := $(if $(filter 1,$(COVERAGE)),_coverage)
+
+# The coverage model of the large build takes over half an hour to compile,
+# so coverage is collected on the small build only.
+TB_COVERAGE_BUILDS := small
+tb_folder = top_$(1)$(if $(filter $(1),$(TB_COVERAGE_BUILDS)),$(TB_COVERAGE))
 PYTHON      ?= python3
 
 TB_KERNEL_CASES := dv/tests/cases/mmse_gram_1024.txt
@@ -81,17 +86,20 @@ TB_TESTS_large := \
 .PHONY: test-top-small test-top-large
 
 # The RTL checkers bind themselves, so their list goes in with the design.
-$(BUILD)/top_%$(TB_COVERAGE)/Vils_tb_top: $(TB_RTL_F) $(TB_CHECK_F) $(TB_RTL) $(TB_SOURCES) $(TB_HEADERS) \
+# The stem is the build name, with _coverage for a coverage model.
+$(BUILD)/top_%/Vils_tb_top: $(TB_RTL_F) $(TB_CHECK_F) $(TB_RTL) $(TB_SOURCES) $(TB_HEADERS) \
                             $(TB_DIR)/tb.mk
 	@mkdir -p $(@D)
-	MAKEFLAGS= $(VERILATOR) $(TB_VFLAGS) $(TB_DEFINES_$*) -f $(TB_RTL_F) -f $(TB_CHECK_F) \
-	  $(TB_SOURCES) $(call coverage_tb_flags,top_$*) \
+	MAKEFLAGS= $(VERILATOR) $(TB_VFLAGS) $(TB_DEFINES_$(firstword $(subst _, ,$*))) \
+	  -f $(TB_RTL_F) -f $(TB_CHECK_F) $(TB_SOURCES) \
+	  $(if $(findstring _coverage,$*),$(call coverage_tb_flags,top_$(firstword $(subst _, ,$*)))) \
 	  -Mdir $(@D)/obj -o ../Vils_tb_top > $(@D)/build.log 2>&1 || \
 	  { tail -40 $(@D)/build.log; exit 1; }
 
 test-top-small test-top-large: test-top-%:
-	@$(MAKE) --no-print-directory $(BUILD)/top_$*$(TB_COVERAGE)/Vils_tb_top || \
+	@$(MAKE) --no-print-directory $(BUILD)/$(call tb_folder,$*)/Vils_tb_top || \
 	  { echo "FAIL build top_$*"; echo "0 passed, 1 failed"; exit 1; }
 	@TB_TARGET=$@ TB_PYTHON="$(PYTHON)" TB_KERNEL_CASES=$(TB_KERNEL_CASES) \
 	  TB_KERNEL_CHECK=$(TB_KERNEL_CHECK) \
-	  bash $(TB_DIR)/ils_tb_run.sh $(BUILD)/top_$*$(TB_COVERAGE) $(TB_JOBS) $(TB_TIMEOUT) $(TB_TESTS_$*)
+	  bash $(TB_DIR)/ils_tb_run.sh $(BUILD)/$(call tb_folder,$*) $(TB_JOBS) $(TB_TIMEOUT) \
+	  $(TB_TESTS_$*)

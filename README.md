@@ -56,23 +56,35 @@ The builds are selected by the top-level parameters of `ils_vdsp`.
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3
-with NumPy and softfloatpy, and the ASAP7 platform of the OpenROAD flow
-scripts for the memory macro libraries.
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
+Python 3 with NumPy and softfloatpy, and the ASAP7 platform of the OpenROAD
+flow scripts.
 
 ```
-make lint    # Verilator -Wall and slang on the large, small and two-lane builds
-make elab    # Yosys elaboration with latch, loop and driver checks
-make test    # unit and top-level tests
+make lint           # Verilator -Wall and slang on the large, small and two-lane builds
+make elab           # Yosys elaboration with latch, loop and driver checks
+make test           # unit and top-level tests (COVERAGE=1 adds coverage collection)
+make coverage       # merged line, branch and test-plan coverage of rtl/
+make formal         # SymbiYosys proofs on the two-lane build
+make mutants        # the whole planted-fault table
+make mutants-units  # the rows of the units with their own testbenches
+make synth-timing   # flow synthesis of the large build, timed before placement
+make pnr            # layout unit by unit (UNIT=<unit> for one)
 ```
 
 The CI test command is `bash .ci/run`, which installs the Python packages
-and runs the three targets above.
+and runs lint, elab, `test COVERAGE=1`, coverage, formal and mutants-units.
+The verification document (`doc/verification.rst`) describes the tests, the
+test plan, the proofs and the planted faults.
 
 ## Measured results
 
 The figures below come from simulation and name the make target that
-produced them. The targets are those of the customer requirements.
+produced them. The targets are those of the customer requirements. The
+throughput figures come from the core's own counters (CYCLES, COMPUTE_OPS
+and READ_BEATS) in the streaming kernel test, which runs the
+software-pipelined inversion over ring buffers paced by the semaphores while
+the testbench host loads inputs and drains results through AXI4.
 
 | Figure | Result | Target | Make target |
 |--------|--------|--------|-------------|
@@ -82,36 +94,32 @@ produced them. The targets are those of the customer requirements.
 | Reciprocal, worst error over 10^6 random binary32 inputs | 0.5051 ulp | 1 ulp | `test-sfu` |
 | Reciprocal square root, worst error over 10^6 random binary32 inputs | 0.5049 ulp | 1 ulp | `test-sfu` |
 | Inversion kernel, worst normwise relative error (1,024 matrices, condition number up to 100) | 1.05e-5 | 1e-4 | `test-top-small`, `test-top-large` |
-| Cycles per inversion, large build, batch kernel | 15.14 | 3.5 | `test-top-large` |
-| Cycles per inversion, small build, batch kernel | 60.72 | 13 | `test-top-small` |
-| Compute-slot utilization, batch kernel | 11.6 % (large), 11.5 % (small) | 70 % | `test-top-large`, `test-top-small` |
+| Cycles per inversion, large build, streaming kernel | 2.24 | 3.5 | `test-top-large` |
+| Cycles per inversion, small build, streaming kernel | 8.42 | 13 | `test-top-small` |
+| Compute-slot utilization, streaming kernel | 78.2 % (large), 83.1 % (small) | 70 % | `test-top-large`, `test-top-small` |
+| Read-channel utilization, streaming kernel | @RDLARGE@ (large), 59.1 % (small) | reported | `test-top-large`, `test-top-small` |
+| Line and branch coverage of rtl/ | @COVERAGE@ | 90 % each | `coverage` |
+| Issue interlock: no bundle issues with a source in flight, writes to one register land in order | proved, unbounded (abc pdr) | proved | `formal-issue` |
+| AXI4 beat waiting at most 16 cycles for its sub-bank | proved, unbounded (abc pdr) | proved | `formal-axi-arb_grant` |
+| AXI4 slave write beats written once before BRESP | bounded proof, 10 cycles from reset | proved | `formal-axi-slave_write` |
+| AXI4 slave read data and responses in request order | bounded proof, 12 cycles from reset | proved | `formal-axi-slave_read` |
+| Planted faults of the units with their own testbenches | @MUTANTS@ | every row killed or proved equivalent, two waivers at most | `mutants-units` |
+| Full `.ci/run` on a clean clone | @CITIME@ | 30 min aim, 120 min limit | `.ci/run` |
 
-The batch kernel runs one matrix per lane per loop pass with no overlap
-between matrices, so it misses the throughput targets. The software-pipelined
-streaming kernel reaches an initiation interval of 33 bundles per matrix in
-its schedule (`test-stream-model`, on the reference model only). It has not
-run on the RTL yet, so no throughput figure is claimed for it.
+The batch kernel (test `kernel`) runs one matrix per lane per loop pass with
+no overlap and stays as a reference at 15.14 (large) and 60.72 (small)
+cycles per inversion. With a slow host (test `stream` seed 2, small build)
+the semaphores hold the core back to 16.41 cycles per inversion, so the
+figures above assume a host that keeps up.
+
+Layout has been run on one unit so far. `make pnr UNIT=debug` routed
+`ils_debug` (340 cells) with no unrouted net and no router violation, and
+its worst slack was +752.8 ps setup and +20.6 ps hold at WC and +888.9 ps
+setup and +23.0 ps hold at BC, against the 2.5 ns clock. The other units
+are listed under known issues.
 
 ## Known issues
 
 Each line is a failing test, a missed target or a feature not yet built.
 
-- Throughput: the batch kernel misses the cycles-per-inversion and
-  utilization targets (table above). The streaming kernel, which is scheduled
-  to meet them, has not run on the RTL with the host streaming through AXI4
-  and the semaphores.
-- Read-channel utilization under the streaming kernel is not measured.
-- Coverage, formal proofs (SymbiYosys on the two-lane build), the full
-  planted-fault set across every unit, layout (`make pnr`) and the gate-level
-  run are not built yet. The planted-fault table covers the units with their
-  own testbenches. `ils_lsu`, `ils_vrf`, `ils_acc`, `ils_csr`, `ils_debug`,
-  `ils_lane` and `ils_vdsp` have no rows yet.
-- A breakpoint at address 0 halts before a fetch-end fault, because the
-  fetch-end entry carries program counter 0. RESUME then takes the fault.
-- The reference model applies `SPOST` when its bundle issues, while the core
-  applies it `SEM_POST_DELAY` cycles later. Random programs keep semaphores
-  away from saturation, and saturation is covered by a directed test only.
-- Timing closure of the issue stage is not shown. Its issue decision fans out
-  to about 1,500 flop enables.
-- Area: each complex MAC slot is about 57,000 generic cells, so a lane is
-  likely above the expected 120,000 cells.
+@KNOWN@
