@@ -575,9 +575,7 @@ module ils_csr
                   ? counter_value[read_sel.counter][COUNTER_W-1:AXIL_DATA_W]
                   : counter_value[read_sel.counter][AXIL_DATA_W-1:0];
       end
-      SEL_NONE, SEL_CONTROL, SEL_SNAPSHOT, SEL_SEM_ADD, SEL_SEM_SUB: begin
-        read_data = '0;
-      end
+      // SEL_NONE and the write-only registers read zero
       default: begin
         read_data = '0;
       end
