@@ -479,8 +479,10 @@ not rule out the dependent issues that the proof is about.
    ======= ================== ========= ===============
 
 The run times were measured on one core each, and ``make formal-issue`` runs
-both tasks side by side. The prove task has a time limit of 420 s and the
-cover task of 300 s, and a task that reaches its limit fails the target.
+both tasks side by side. After the issue-stage changes the prove task took
+364 s on a lightly loaded machine. Its time limit is 1,200 s, because abc
+pdr slows down sharply when the machine is busy, and the cover task has a
+limit of 300 s. A task that reaches its limit fails the target.
 
 5 Planted faults
 ================

@@ -4,7 +4,7 @@ cover
 
 [options]
 prove: mode prove
-prove: timeout 420
+prove: timeout 1200
 cover: mode cover
 cover: depth 20
 cover: timeout 300

@@ -97,14 +97,13 @@ the testbench host loads inputs and drains results through AXI4.
 | Cycles per inversion, large build, streaming kernel | 2.24 | 3.5 | `test-top-large` |
 | Cycles per inversion, small build, streaming kernel | 8.42 | 13 | `test-top-small` |
 | Compute-slot utilization, streaming kernel | 78.2 % (large), 83.1 % (small) | 70 % | `test-top-large`, `test-top-small` |
-| Read-channel utilization, streaming kernel | @RDLARGE@ (large), 59.1 % (small) | reported | `test-top-large`, `test-top-small` |
-| Line and branch coverage of rtl/ | @COVERAGE@ | 90 % each | `coverage` |
+| Read-channel utilization, streaming kernel | 55.0 % (large), 59.1 % (small) | reported | `test-top-large`, `test-top-small` |
+| Line and branch coverage of rtl/ | 99.80 % of lines, 99.57 % of branches, 579 of 591 test-plan bins (12 listed as known) | 90 % each | `coverage` |
 | Issue interlock: no bundle issues with a source in flight, writes to one register land in order | proved, unbounded (abc pdr) | proved | `formal-issue` |
 | AXI4 beat waiting at most 16 cycles for its sub-bank | proved, unbounded (abc pdr) | proved | `formal-axi-arb_grant` |
 | AXI4 slave write beats written once before BRESP | bounded proof, 10 cycles from reset | proved | `formal-axi-slave_write` |
 | AXI4 slave read data and responses in request order | bounded proof, 12 cycles from reset | proved | `formal-axi-slave_read` |
-| Planted faults of the units with their own testbenches | @MUTANTS@ | every row killed or proved equivalent, two waivers at most | `mutants-units` |
-| Full `.ci/run` on a clean clone | @CITIME@ | 30 min aim, 120 min limit | `.ci/run` |
+| Planted faults of the units with their own testbenches | 28 of 30 killed, m02 and m06 waived | every row killed or proved equivalent, two waivers at most | `mutants-units` |
 
 The batch kernel (test `kernel`) runs one matrix per lane per loop pass with
 no overlap and stays as a reference at 15.14 (large) and 60.72 (small)
@@ -122,4 +121,46 @@ are listed under known issues.
 
 Each line is a failing test, a missed target or a feature not yet built.
 
-@KNOWN@
+- Coverage is collected on the unit tests and the small build only. The
+  large build's top-level tests run without it, because its coverage model
+  takes over half an hour to compile. Six test-plan bins are not hit: INCR
+  bursts of 17 to 256 beats below the bus width, because the random AXI4
+  traffic draws at most 16 beats. They are listed as known in the exclusion
+  list and still need a test.
+- Code that the coverage run does not reach: the saturating arm of the
+  sub-bank wait counters in `ils_bank_arb`, which the grant bound proof
+  shows is never taken and which is still to be removed, and one pending
+  write-completion case in `ils_axi_slave`.
+- Planted faults: rows m31 to m44 (load-store datapath, register file,
+  accumulators, register block, debug, lane and top) are drawn and
+  committed, but no run of them has completed, so CI runs only the 30 rows
+  of the units with their own testbenches (`make mutants-units`). In the one
+  partial run of the whole table 21 of 44 rows were killed. The old text of
+  m41 now occurs twice in its file, so the runner reports that row stale.
+  The waivers of m02 and m06 rest on argument, because their eqy proofs did
+  not close. m36 was proved equivalent with eqy, but not yet through the
+  runner.
+- Formal: the two AXI4 slave proofs are bounded at 10 and 12 cycles from
+  reset, because abc pdr did not close them in 15 minutes, so they cover
+  short bursts only. The issue interlock proof takes about six minutes
+  with abc pdr and much longer on a busy machine. The AXI4
+  checkers are bound in the AXI4 unit testbench only.
+- Synthesis: `make synth-timing` has not completed since the issue-stage
+  change (distribution payload loaded whenever a bundle is at the head,
+  zero-count flag per scalar register), so no full-design figure is given.
+  The run before the change gave +1.9 ps worst slack in the issue stage
+  before placement.
+- Layout: only `ils_debug` has finished (`make pnr UNIT=debug`). The other
+  units (`acc lsu dmem bank_arb pmem fetch csr issue axi_slave vrf sfu
+  permute4 fma`) have not finished a layout. Each unit run assumes 30 % of
+  the cycle outside the unit on every port, so paths between units are not
+  covered.
+- The gate-level run of the small build from unknown values in Icarus is not
+  built.
+- The specification gives no reset value for START_PC and BREAK, so the
+  tests check only their unused bits.
+- Where a host update and a core update meet in one cycle, or HALT meets an
+  `END`, the tests cannot see the meeting cycle from the ports and accept
+  either legal outcome.
+- Area: each complex MAC slot is about 57,000 generic cells, so a lane is
+  likely above the expected 120,000 cells.
