@@ -718,7 +718,11 @@ SLVERR, and such a read returns zero. Unused bits read as zero.
    0x148            WRITE_BEATS     RO      AXI4 write beats accepted (WVALID and WREADY)
    ================ =============== ======= ================================================================
 
-STATE reads 0 IDLE, 1 RUNNING, 2 HALTED, 3 DONE and 4 FAULTED. The interrupt
+STATE reads 0 IDLE, 1 RUNNING, 2 HALTED, 3 DONE and 4 FAULTED. Reset
+leaves the state IDLE, and START_PC, BREAK (disabled, address 0), FAULT,
+IRQ_STATUS, IRQ_ENABLE, the flags, the semaphores, the semaphore error bit
+and the counters at zero. PC holds no defined address until the first
+START. The interrupt
 output is high while any bit of IRQ_STATUS is set together with its enable
 bit. IRQ_STATUS.done is set on entry to DONE and IRQ_STATUS.fault on entry
 to FAULTED.

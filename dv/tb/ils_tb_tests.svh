@@ -1660,12 +1660,11 @@ class ils_test_registers extends ils_tb_directed;
                                                                counter_regs[i] + 12'h4));
     end
 
-    // Reset values of START_PC, BREAK, PC and FAULT are not given, so only
-    // their unused bits are checked.
-    env.reg_expect(REG_START_PC, 32'h0, "START_PC unused bits", 32'hFFFF_F800);
-    env.reg_expect(REG_BREAK, 32'h0, "BREAK unused bits", 32'h7FFF_F800);
+    // PC has no reset value, so only its unused bits are checked
+    env.reg_expect(REG_START_PC, 32'h0, "START_PC after reset");
+    env.reg_expect(REG_BREAK, 32'h0, "BREAK after reset");
+    env.reg_expect(REG_FAULT, 32'h0, "FAULT after reset");
     env.reg_expect(REG_PC, 32'h0, "PC unused bits", 32'hFFFF_F800);
-    env.reg_expect(REG_FAULT, 32'h0, "FAULT unused bits", 32'hF000_FFF8);
 
     // write-only registers read as zero
     write_only = '{REG_CONTROL, REG_SNAPSHOT};
