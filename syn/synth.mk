@@ -23,14 +23,16 @@ SYNTH_FLOW  = $(MAKE) --no-print-directory -C $(SYNTH_BUILD) -f $(FLOW_HOME)/Mak
 # Synthesis
 # =============================================================================
 
-# The lane must come out as one module shared by all lane instances.
+# The lane must come out as one module shared by all lane instances. The
+# flow's database step feeds layout only and needs over 7 GB for the whole
+# core, so synthesis stops at the netlist.
 synth:
 	@mkdir -p $(SYNTH_BUILD)
-	$(SYNTH_ENV) $(SYNTH_FLOW) synth
+	$(SYNTH_ENV) $(SYNTH_FLOW) ./results/asap7/ils_vdsp/base/1_2_yosys.v
 	@grep -q '^module ils_lane(' $(SYNTH_RESULTS)/1_2_yosys.v || \
 	  { echo "synth: ils_lane is not a module of the netlist"; exit 1; }
 	@grep -h "Elapsed time" $(SYNTH_LOGS)/1_1_yosys_canonicalize.log \
-	  $(SYNTH_LOGS)/1_2_yosys.log $(SYNTH_LOGS)/1_synth.log
+	  $(SYNTH_LOGS)/1_2_yosys.log
 
 # =============================================================================
 # Timing of the synthesized netlist
@@ -47,14 +49,14 @@ synth-timing: synth
 	start=$$(date +%s); \
 	SYNTH_LIB_FILES="$$libs" \
 	SYNTH_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v \
-	SYNTH_SDC=$(SYNTH_RESULTS)/1_synth.sdc \
+	SYNTH_SDC=$(SYNTH_RESULTS)/1_2_yosys.sdc \
 	SYNTH_STAT=$(SYNTH_REPORTS)/synth_stat.txt \
 	SYNTH_REPORT_DIR=$(SYNTH_BUILD)/timing \
 	$(STA) -no_init -no_splash -exit syn/sta_synth.tcl > $(SYNTH_BUILD)/timing.log 2>&1 || \
 	  { tail -20 $(SYNTH_BUILD)/timing.log; exit 1; }; \
 	seconds=$$(( $$(date +%s) - start )); \
 	{ echo "Step runtimes"; \
-	  for step in 1_1_yosys_canonicalize 1_2_yosys 1_synth; do \
+	  for step in 1_1_yosys_canonicalize 1_2_yosys; do \
 	    printf '%-24s %s\n' $$step "$$(grep -h -o 'Elapsed time: [0-9:.]*' $(SYNTH_LOGS)/$$step.log)"; \
 	  done; \
 	  printf '%-24s Elapsed time: %d s\n' sta_synth $$seconds; \
