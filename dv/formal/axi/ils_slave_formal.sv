@@ -751,6 +751,170 @@ module ils_slave_formal
     end
   end
 
+`ifdef READ_FLOW
+  // ===========================================================================
+  // Read flow invariants
+  // ===========================================================================
+  // Strengthening for the induction. Every open read burst sits, oldest first,
+  // in the read buffer, the reads in flight, the head beat, the burst
+  // sequencer or the read address queue, and a burst whose last beat is not
+  // built yet is in the sequencer. Flight entries leave exactly two cycles
+  // after entry, except unmapped ones, which leave as soon as they reach the
+  // head.
+
+  localparam int unsigned CMD_DEPTH = 4;
+  localparam int unsigned FLIGHT_DEPTH = 4;
+  localparam int unsigned R_DEPTH = 5;
+
+  // Occupancy, flags and pointers of a flop FIFO agree, and ready rises one
+  // cycle after reset
+  function automatic logic fifo_sound(int count, int read_ptr, int write_ptr, logic in_ready,
+                                      logic out_valid, int depth, logic settled);
+    int wrapped;
+
+    wrapped = (read_ptr + count >= depth) ? read_ptr + count - depth : read_ptr + count;
+    return (count <= depth) && (read_ptr < depth) && (write_ptr == wrapped)
+           && (in_ready == ((count != depth) && settled)) && (out_valid == (count != 0));
+  endfunction
+
+  function automatic int fifo_slot(int read_ptr, int slot, int depth);
+    return (read_ptr + slot >= depth) ? read_ptr + slot - depth : read_ptr + slot;
+  endfunction
+
+  logic              settled_q;
+  logic              read_queues_ok;
+  logic              read_credit_ok;
+  logic              read_flight_order_ok;
+  logic              read_shape_ok;
+  logic              read_open_tail;
+  logic              read_pmem_m;
+  logic [       2:0] read_flight_dmem;
+  logic [       2:0] read_flight_pmem;
+  logic [OPEN_W-1:0] read_bursts;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q <= 1'b0;
+    end else begin
+      settled_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    read_pmem_m = u_slave.slave_pmem_req && !u_slave.slave_pmem_we;
+
+    read_queues_ok = fifo_sound(
+      int'(u_slave.u_ar_fifo.count_q),
+      int'(u_slave.u_ar_fifo.read_ptr_q),
+      int'(u_slave.u_ar_fifo.write_ptr_q),
+      u_slave.u_ar_fifo.in_ready_q,
+      u_slave.u_ar_fifo.out_valid_q,
+      CMD_DEPTH,
+      settled_q
+    ) && fifo_sound(
+      int'(u_slave.u_rd_flight.count_q),
+      int'(u_slave.u_rd_flight.read_ptr_q),
+      int'(u_slave.u_rd_flight.write_ptr_q),
+      u_slave.u_rd_flight.in_ready_q,
+      u_slave.u_rd_flight.out_valid_q,
+      FLIGHT_DEPTH,
+      settled_q
+    ) && fifo_sound(
+      int'(u_slave.u_r_fifo.count_q),
+      int'(u_slave.u_r_fifo.read_ptr_q),
+      int'(u_slave.u_r_fifo.write_ptr_q),
+      u_slave.u_r_fifo.in_ready_q,
+      u_slave.u_r_fifo.out_valid_q,
+      R_DEPTH,
+      settled_q
+    );
+
+    read_credit_ok = int'(u_slave.r_credit_q) + int'(u_slave.u_rd_beat.beat_valid_q)
+                     + int'(u_slave.u_rd_flight.count_q) + int'(u_slave.u_r_fifo.count_q)
+                     == R_DEPTH;
+
+    read_bursts = '0;
+    read_open_tail = 1'b0;
+    read_flight_dmem = '0;
+    read_flight_pmem = '0;
+    read_shape_ok = 1'b1;
+
+    // read buffer
+    for (int slot = 0; slot < R_DEPTH; slot++) begin
+      if (slot < int'(u_slave.u_r_fifo.count_q)) begin
+        automatic int index = fifo_slot(int'(u_slave.u_r_fifo.read_ptr_q), slot, R_DEPTH);
+        read_bursts    = read_bursts + OPEN_W'(u_slave.u_r_fifo.entry_q[index].last);
+        read_open_tail = !u_slave.u_r_fifo.entry_q[index].last;
+      end
+    end
+
+    // reads in flight
+    for (int slot = 0; slot < FLIGHT_DEPTH; slot++) begin
+      if (slot < int'(u_slave.u_rd_flight.count_q)) begin
+        automatic int index = fifo_slot(int'(u_slave.u_rd_flight.read_ptr_q), slot, FLIGHT_DEPTH);
+        read_flight_dmem += 3'(u_slave.u_rd_flight.entry_q[index].target == TARGET_DMEM);
+        read_flight_pmem += 3'(u_slave.u_rd_flight.entry_q[index].target == TARGET_PMEM);
+        read_bursts    = read_bursts + OPEN_W'(u_slave.u_rd_flight.entry_q[index].last);
+        read_open_tail = !u_slave.u_rd_flight.entry_q[index].last;
+      end
+    end
+
+    // head beat and burst sequencer
+    if (u_slave.u_rd_beat.beat_valid_q) begin
+      read_bursts    = read_bursts + OPEN_W'(u_slave.u_rd_beat.beat_q.last);
+      read_open_tail = !u_slave.u_rd_beat.beat_q.last;
+    end
+    read_shape_ok &= !read_open_tail || u_slave.u_rd_beat.u_burst.active_q;
+    if (u_slave.u_rd_beat.u_burst.active_q) begin
+      read_bursts = read_bursts + 1'b1;
+    end
+
+    // read address queue
+    for (int slot = 0; slot < CMD_DEPTH; slot++) begin
+      if (slot < int'(u_slave.u_ar_fifo.count_q)) begin
+        automatic int index = fifo_slot(int'(u_slave.u_ar_fifo.read_ptr_q), slot, CMD_DEPTH);
+        read_shape_ok &= burst_legal(
+          u_slave.u_ar_fifo.entry_q[index].addr,
+          u_slave.u_ar_fifo.entry_q[index].len,
+          u_slave.u_ar_fifo.entry_q[index].size,
+          u_slave.u_ar_fifo.entry_q[index].burst
+        );
+        read_bursts = read_bursts + 1'b1;
+      end
+    end
+
+    // The older of two flight entries is in its second cycle, at the data
+    // stage of its memory
+    read_flight_order_ok = (u_slave.u_rd_flight.count_q <= 2)
+                           && (read_flight_dmem == 3'(u_arb.read_m) + 3'(u_arb.read_d))
+                           && (read_flight_pmem == 3'(read_pmem_m) + 3'(u_slave.pmem_read_d));
+    if (u_slave.u_rd_flight.count_q == 2) begin
+      automatic int head = int'(u_slave.u_rd_flight.read_ptr_q);
+      automatic int tail = fifo_slot(head, 1, FLIGHT_DEPTH);
+      read_flight_order_ok &=
+        ((u_slave.u_rd_flight.entry_q[head].target == TARGET_DMEM) == u_arb.read_d)
+        && ((u_slave.u_rd_flight.entry_q[head].target == TARGET_PMEM) == u_slave.pmem_read_d)
+        && ((u_slave.u_rd_flight.entry_q[tail].target == TARGET_DMEM) == u_arb.read_m)
+        && ((u_slave.u_rd_flight.entry_q[tail].target == TARGET_PMEM) == read_pmem_m);
+    end
+  end
+
+  always_comb begin
+    if (rst_n && !settled_q) begin
+      assert (ar_open_q == 0);
+      assert (!u_slave.u_rd_beat.u_burst.active_q && !u_arb.read_m && !u_arb.read_d);
+      assert (!u_slave.slave_pmem_req && !u_slave.pmem_read_d);
+    end
+    if (rst_n) begin
+      assert (read_queues_ok);
+      assert (read_credit_ok);
+      assert (read_flight_order_ok);
+      assert (read_shape_ok);
+      assert (read_bursts == ar_open_q);
+    end
+  end
+`endif
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -761,16 +925,16 @@ module ils_slave_formal
       assert (!s_axi_awready && !s_axi_wready && !s_axi_arready);
       assert (!s_axi_bvalid && !s_axi_rvalid);
       assert (!slave_arb_wr_valid && !slave_arb_rd_valid && !slave_pmem_req);
-    end else begin
-      // harness bounds
-      assert (!ledger_push || ledger_pop || (ledger_count_q != (LEDGER_PTR_W + 1)'(LEDGER_DEPTH)));
-      assert ((aw_open_q != '1) && (w_open_q != '1) && (ar_open_q != '1));
     end
   end
 
 `ifdef CHECK_WRITE
   always_comb begin
     if (rst_n) begin
+      // harness bounds
+      assert (!ledger_push || ledger_pop || (ledger_count_q != (LEDGER_PTR_W + 1)'(LEDGER_DEPTH)));
+      assert ((aw_open_q != '1) && (w_open_q != '1));
+
       // response held until taken, never without its burst
       if (b_hold_q) begin
         assert (s_axi_bvalid && (s_axi_bid == bid_q) && (s_axi_bresp == bresp_q));
@@ -823,6 +987,8 @@ module ils_slave_formal
 `ifdef CHECK_READ
   always_comb begin
     if (rst_n) begin
+      assert (ar_open_q != '1);
+
       // read data held until taken, never without its burst
       if (r_hold_q) begin
         assert (s_axi_rvalid && (s_axi_rid == rid_q) && (s_axi_rdata == rdata_q)
@@ -839,6 +1005,7 @@ module ils_slave_formal
                 && (slave_arb_rd_lanes == rd_beat_lanes_q));
       end
 
+`ifndef READ_FLOW
       // tagged burst in request order, with its own data and length
       if (read_beat_now) begin
         assert (s_axi_rid == read_burst_q.id);
@@ -852,6 +1019,7 @@ module ils_slave_formal
           assert (s_axi_rdata == '0);
         end
       end
+`endif
     end
   end
 `endif
