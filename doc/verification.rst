@@ -257,23 +257,27 @@ checkers are bound in the AXI4 unit testbench (``make test-axi``) only, and
 not in the top-level testbench.
 
 A proof target fails when ``sby`` is missing, when a property fails, when the
-engine returns no decision, or when the status of the run cannot be read. The
-proofs and their results are listed below. Run times are wall-clock times of
-one run of ``make -j3 formal-axi`` on a shared, heavily loaded machine.
+engine returns no decision, or when the status of the run cannot be read. A
+bounded proof prints its depth with its result. The proofs and their results
+are listed below. Run times are wall-clock times of one run of each target
+on a shared, loaded machine, with at most three proofs running at once.
 
 .. table:: AXI4 proofs
 
-   ========================== ============ ============ =================== ========
-   Target                     Property     Engine       Depth               Time
-   ========================== ============ ============ =================== ========
-   ``formal-axi-arb_grant``   Grant bound  abc pdr      unbounded           21 s
-   ``formal-axi-slave_write`` Write beats  abc bmc3     10 cycles (bounded) 97 s
-   ``formal-axi-slave_read``  Read order   abc bmc3     12 cycles (bounded) 86 s
-   ========================== ============ ============ =================== ========
+   ================================== ============ ================= =================== ========
+   Target                             Property     Engine            Depth               Time
+   ================================== ============ ================= =================== ========
+   ``formal-axi-arb_grant``           Grant bound  abc pdr           unbounded           3 s
+   ``formal-axi-slave_write``         Write beats  abc bmc3          11 cycles (bounded) 118 s
+   ``formal-axi-slave_read``          Read order   abc bmc3          13 cycles (bounded) 84 s
+   ``formal-axi-slave_read_flow``     Read flow    smtbmc boolector  unbounded           18 s
+                                                                     (1-induction)
+   ================================== ============ ================= =================== ========
 
-The three proofs ran in parallel in 101 s of wall-clock time with a load
-average near 70 on eight cores. One further run at depths 11 and 13 also
-passed and took 9 minutes under the same load, which is over the budget.
+One further cycle of depth does not fit the budget. A run of the write proof
+at depth 12 was stopped after about 110 s with its eleventh frame unfinished,
+and its tenth frame had taken six times as long as the ninth.
+The read proof at depth 14 needed 587 s in abc alone.
 
 4.1 Grant bound
 ---------------
@@ -296,7 +300,7 @@ covered. The harness counts the waiting cycles of each beat itself.
    Assumption                                           Reason
    ==================================================== ===================================================================
    Reset in the first cycle only                        Transactions outstanding at reset are lost (section 2.2)
-   An offered beat stays offered and unchanged          Guaranteed by the slave and proved in 1.2 and 1.3
+   An offered beat stays offered and unchanged          Guaranteed by the slave and proved in 4.2 and 4.3
    At most one sub-bank claim per lane and cycle        One bundle issues per cycle with one load-store operation
    No claim three cycles after a cycle with withhold    A bundle issued in cycle t claims its sub-bank in t+3 (architecture
                                                         section 3), and a memory bundle does not issue while a beat has
@@ -356,11 +360,16 @@ burst, because responses come in request order.
 RREADY, BREADY, the program-memory enable, the program-memory read data and
 all other AXI4 inputs are free.
 
-The engine is abc bmc3 from reset. abc pdr did not close on the whole slave
-within the run-time budget, so the proof is bounded at the depth in the
-table above. Within it, a single-beat burst completes from address to
-response with room for earlier bursts, but long bursts are covered only in
-part.
+The engine is abc bmc3 from reset, bounded at the depth in the table above.
+The first address and data handshake can take place in cycle 2, the first
+BVALID follows in cycle 8, and each further beat of the burst adds one cycle.
+Within 11 cycles a write burst of up to three beats therefore runs from its
+address to its BRESP. Longer bursts are covered only in their first beats,
+and a burst behind another only in part.
+
+abc pdr did not close the whole slave in 15 minutes. The write side has no
+strengthening invariants for k-induction yet, so the write proof stays
+bounded.
 
 4.3 Read order
 --------------
@@ -372,7 +381,7 @@ data outside the memory map. RVALID is held with a stable payload until
 RREADY, no read data is sent without an open read, and a read beat offered to
 the arbiter is held unchanged until it is taken.
 
-The harness and assumptions are those of 1.2. One read burst per run is
+The harness and assumptions are those of 4.2. One read burst per run is
 tagged by a free choice at its AR handshake, and the number of read bursts
 accepted before it and not yet ended with RLAST is counted down to find its
 beats. Because RREADY is free and the stand-in memory returns data in a
@@ -380,28 +389,80 @@ fixed cycle, a read beat offered without a place in the read buffer would
 lose data and fail the proof.
 
 The engine is abc bmc3 from reset, bounded at the depth in the table above,
-for the reason given in 1.2.
+for the reason given in 4.2. The first read handshake can take place in
+cycle 2, the first RVALID follows in cycle 8, and each further beat adds one
+cycle, so within 13 cycles a read burst of up to five beats is returned in
+full.
+
+The proof ``formal-axi-slave_read_flow`` runs the same harness without the
+tagged burst and holds for every reachable state. It shows that RVALID is
+held with a stable payload until RREADY, that no read data is sent without
+an open read, and that a read beat offered to the arbiter is held until it
+is taken. It closes by one step of induction over the invariants below,
+which are stated over harness and slave state.
+
+.. table:: Read flow invariants
+
+   ============================================= ====================================================
+   Invariant                                     Meaning
+   ============================================= ====================================================
+   Queue soundness                               The read address queue, the reads in flight and the
+                                                 read buffer each have a count no larger than their
+                                                 depth, with the write pointer at the read pointer
+                                                 plus the count and their flags matching the count
+   Read buffer credit                            Credits, the head beat, the reads in flight and the
+                                                 read buffer add up to the read buffer depth
+   Flight order                                  At most two reads are in flight. Their data memory
+                                                 and program memory entries match the stages of
+                                                 those memories, the older of two at its data stage
+   Open bursts                                   The last beats held in the read buffer, in flight
+                                                 and at the head, the burst in the sequencer and the
+                                                 queued addresses add up to the open read bursts
+   Open tail                                     A burst with beats built but not its last beat is
+                                                 in the sequencer
+   Legal queued bursts                           Every queued read address is a legal burst
+   ============================================= ====================================================
+
+Of these, the queue bounds, the read buffer credit and the rule that
+program-memory and data-memory read data arrive for the head entry are also
+concurrent assertions in ``ils_axi_slave_checker``. The open-burst count,
+the open-tail rule, the two-stage flight order and the legality of queued
+bursts are stated in the formal harness only.
+
+The tagged burst was not proved unbounded. The harness was given, in a trial,
+a shadow burst and beat number for every read beat held in the slave, so
+that the tagged beats could be found in the queues without a scoreboard.
+One induction step of that harness gave no answer within 4 to 10 minutes
+with yices, bitwuzla or boolector, and abc pdr had not closed it after
+several minutes either. The trial harness is not kept.
 
 4.4 Planted faults in the AXI4 proofs
 -------------------------------------
 
 Each proof was run once against a copy of the RTL with one planted fault, as
-listed below, and failed as expected. The slave faults sit in a wrapper
-around a renamed copy of ``ils_axi_slave`` at its arbiter ports. abc bmc3
-reports the failing frame, and the failing assertion was named by a rerun
-with smtbmc, because the witness conversion of this tool version fails on
-the abc trace.
+listed below, and failed as expected. The slave faults are edits in a copy
+of ``ils_axi_slave`` at its arbiter ports and read buffer credit, and the copy
+is selected with ``FORMAL_AXI_RTL``. abc bmc3 reports the failing frame. When
+the witness conversion of this tool version fails on the abc trace, the
+failing assertion is named by a rerun with smtbmc.
 
 .. table:: Planted faults
 
-   ======================== ============================================================ ====================================
-   Proof                    Fault                                                        Result
-   ======================== ============================================================ ====================================
-   Grant bound              Package wait limit of 9 instead of 8                         Withhold assertion fails, step 9
-   Write beats              Write beats to row 0, sub-bank 1 dropped before the arbiter  Write count at BRESP fails, step 8
-                            while the slave is told they were written
-   Read order               Read data of row 3 replaced by the previous read's data      Read data assertion fails, step 8
-   ======================== ============================================================ ====================================
+   ========================== ============================================================ ======================================
+   Proof                      Fault                                                        Result
+   ========================== ============================================================ ======================================
+   Grant bound                Package wait limit of 9 instead of 8                         Withhold assertion fails, step 9
+   Write beats                Write beats to row 0, sub-bank 1 dropped before the arbiter  Write count at BRESP fails, step 8
+                              while the slave is told they were written
+   Read order                 Read data of row 3 replaced by the previous read's data      Read data assertion fails, step 8
+   Read flow                  Read beats built without a read buffer credit                Read buffer credit invariant fails in
+                                                                                           the induction step, and from reset at
+                                                                                           step 10 in a bounded rerun
+                                                                                           (abc bmc3, depth 14)
+   ========================== ============================================================ ======================================
+
+The grant bound row was not run again, because its harness and the package
+are unchanged.
 
 4.5 Issue interlock
 -------------------

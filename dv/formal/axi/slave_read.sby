@@ -3,10 +3,11 @@
 # =============================================================================
 
 [options]
-# PDR did not close on the whole slave within the time budget, so the proof
-# is bounded from reset. The depth is the deepest that fits the budget.
+# Neither abc pdr nor k-induction closed on the whole slave within the time
+# budget, so the proof is bounded from reset. The depth is the deepest that
+# fits the budget and runs five-beat read bursts from address to response.
 mode bmc
-depth 12
+depth 13
 
 [engines]
 abc bmc3

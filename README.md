@@ -101,8 +101,9 @@ the testbench host loads inputs and drains results through AXI4.
 | Line and branch coverage of rtl/ | 99.80 % of lines, 99.57 % of branches, 579 of 591 test-plan bins (12 listed as known) | 90 % each | `coverage` |
 | Issue interlock: no bundle issues with a source in flight, writes to one register land in order | proved, unbounded (abc pdr) | proved | `formal-issue` |
 | AXI4 beat waiting at most 16 cycles for its sub-bank | proved, unbounded (abc pdr) | proved | `formal-axi-arb_grant` |
-| AXI4 slave write beats written once before BRESP | bounded proof, 10 cycles from reset | proved | `formal-axi-slave_write` |
-| AXI4 slave read data and responses in request order | bounded proof, 12 cycles from reset | proved | `formal-axi-slave_read` |
+| AXI4 slave write beats written once before BRESP | bounded proof, 11 cycles from reset | proved | `formal-axi-slave_write` |
+| AXI4 slave read data and responses in request order | bounded proof, 13 cycles from reset | proved | `formal-axi-slave_read` |
+| AXI4 slave read queues, credits and open-burst count | proved, unbounded (1-induction, smtbmc boolector) | proved | `formal-axi-slave_read_flow` |
 | Planted faults of the units with their own testbenches | 28 of 30 killed, m02 and m06 waived | every row killed or proved equivalent, two waivers at most | `mutants-units` |
 
 The batch kernel (test `kernel`) runs one matrix per lane per loop pass with
@@ -140,9 +141,12 @@ Each line is a failing test, a missed target or a feature not yet built.
   The waivers of m02 and m06 rest on argument, because their eqy proofs did
   not close. m36 was proved equivalent with eqy, but not yet through the
   runner.
-- Formal: the two AXI4 slave proofs are bounded at 10 and 12 cycles from
-  reset, because abc pdr did not close them in 15 minutes, so they cover
-  short bursts only. The issue interlock proof takes about six minutes
+- Formal: the two AXI4 slave proofs of beats and order are bounded at 11
+  and 13 cycles from reset, so they cover write bursts of up to three beats
+  and read bursts of up to five beats from address to response. Neither abc
+  pdr nor k-induction with strengthening invariants closed them within the
+  run-time budget. Only the read queue and credit invariants are proved
+  unbounded. The issue interlock proof takes about six minutes
   with abc pdr and much longer on a busy machine. The AXI4
   checkers are bound in the AXI4 unit testbench only.
 - Synthesis: `make synth-timing` has not completed since the issue-stage
