@@ -268,9 +268,11 @@ on a shared, loaded machine, with at most three proofs running at once.
    Target                             Property     Engine            Depth               Time
    ================================== ============ ================= =================== ========
    ``formal-axi-arb_grant``           Grant bound  abc pdr           unbounded           3 s
-   ``formal-axi-slave_write``         Write beats  abc bmc3          11 cycles (bounded) 118 s
+   ``formal-axi-slave_write``         Write beats  abc bmc3          11 cycles (bounded) 150 s
+   ``formal-axi-slave_write_flow``    Write flow   smtbmc boolector  unbounded           5 s
+                                                                     (1-induction)
    ``formal-axi-slave_read``          Read order   abc bmc3          13 cycles (bounded) 84 s
-   ``formal-axi-slave_read_flow``     Read flow    smtbmc boolector  unbounded           18 s
+   ``formal-axi-slave_read_flow``     Read flow    smtbmc boolector  unbounded           22 s
                                                                      (1-induction)
    ================================== ============ ================= =================== ========
 
@@ -367,9 +369,41 @@ Within 11 cycles a write burst of up to three beats therefore runs from its
 address to its BRESP. Longer bursts are covered only in their first beats,
 and a burst behind another only in part.
 
-abc pdr did not close the whole slave in 15 minutes. The write side has no
-strengthening invariants for k-induction yet, so the write proof stays
+abc pdr did not close the whole slave in 15 minutes, and no strengthening
+invariants tie the tagged write beat to the queues yet, so this proof stays
 bounded.
+
+The proof ``formal-axi-slave_write_flow`` runs the same harness without the
+tagged beat and holds for every reachable state. It shows that BVALID is held
+with a stable payload until BREADY, that no BRESP is sent without an open
+write address, and that a write beat offered to the arbiter is held until it
+is taken. The rule that a BRESP also waits for the last data beat of its
+burst is not part of it, because the ledger that ties write data to its
+address has no invariant yet. The proof closes by one step of induction over
+the invariants below.
+
+.. table:: Write flow invariants
+
+   ============================================= ====================================================
+   Invariant                                     Meaning
+   ============================================= ====================================================
+   Queue soundness                               The write address and write data queues, the
+                                                 writes in flight and the response queue each have
+                                                 a count no larger than their depth, with pointers
+                                                 and flags matching the count
+   Response credit                               Credits, the bursts started and not yet answered
+                                                 and the response queue add up to the response
+                                                 queue depth
+   Open bursts                                   The last beats in flight and at the head, the burst
+                                                 in the sequencer, the queued responses and the
+                                                 queued addresses add up to the open write bursts
+   Open tail                                     A burst with beats built but not its last beat is
+                                                 in the sequencer
+   ============================================= ====================================================
+
+The queue bounds and the response credit are also concurrent assertions in
+``ils_axi_slave_checker``. The open-burst count and the open-tail rule are
+stated in the formal harness only.
 
 4.3 Read order
 --------------
@@ -455,6 +489,10 @@ failing assertion is named by a rerun with smtbmc.
    Write beats                Write beats to row 0, sub-bank 1 dropped before the arbiter  Write count at BRESP fails, step 8
                               while the slave is told they were written
    Read order                 Read data of row 3 replaced by the previous read's data      Read data assertion fails, step 8
+   Write flow                 Write bursts started without a response credit               Response credit invariant fails in the
+                                                                                           induction step, and from reset at
+                                                                                           step 8 in a bounded rerun
+                                                                                           (abc bmc3, depth 14)
    Read flow                  Read beats built without a read buffer credit                Read buffer credit invariant fails in
                                                                                            the induction step, and from reset at
                                                                                            step 10 in a bounded rerun

@@ -6,7 +6,7 @@ SBY                ?= sby
 FORMAL_AXI_BUILD   := $(BUILD)/formal/axi
 FORMAL_AXI_RTL     ?= rtl
 FORMAL_AXI_TIMEOUT ?= 600
-FORMAL_AXI_PROOFS  := arb_grant slave_write slave_read slave_read_flow
+FORMAL_AXI_PROOFS  := arb_grant slave_write slave_write_flow slave_read slave_read_flow
 
 FORMAL_TARGETS += formal-axi
 

@@ -751,18 +751,13 @@ module ils_slave_formal
     end
   end
 
-`ifdef READ_FLOW
   // ===========================================================================
-  // Read flow invariants
+  // Queue soundness
   // ===========================================================================
-  // Strengthening for the induction. Every open read burst sits, oldest first,
-  // in the read buffer, the reads in flight, the head beat, the burst
-  // sequencer or the read address queue, and a burst whose last beat is not
-  // built yet is in the sequencer. Flight entries leave exactly two cycles
-  // after entry, except unmapped ones, which leave as soon as they reach the
-  // head.
 
   localparam int unsigned CMD_DEPTH = 4;
+  localparam int unsigned W_DEPTH = 2;
+  localparam int unsigned B_DEPTH = 4;
   localparam int unsigned FLIGHT_DEPTH = 4;
   localparam int unsigned R_DEPTH = 5;
 
@@ -781,7 +776,27 @@ module ils_slave_formal
     return (read_ptr + slot >= depth) ? read_ptr + slot - depth : read_ptr + slot;
   endfunction
 
-  logic              settled_q;
+  logic settled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q <= 1'b0;
+    end else begin
+      settled_q <= 1'b1;
+    end
+  end
+
+`ifdef READ_FLOW
+  // ===========================================================================
+  // Read flow invariants
+  // ===========================================================================
+  // Strengthening for the induction. Every open read burst sits, oldest first,
+  // in the read buffer, the reads in flight, the head beat, the burst
+  // sequencer or the read address queue, and a burst whose last beat is not
+  // built yet is in the sequencer. Flight entries leave exactly two cycles
+  // after entry, except unmapped ones, which leave as soon as they reach the
+  // head.
+
   logic              read_queues_ok;
   logic              read_credit_ok;
   logic              read_flight_order_ok;
@@ -791,14 +806,6 @@ module ils_slave_formal
   logic [       2:0] read_flight_dmem;
   logic [       2:0] read_flight_pmem;
   logic [OPEN_W-1:0] read_bursts;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      settled_q <= 1'b0;
-    end else begin
-      settled_q <= 1'b1;
-    end
-  end
 
   always_comb begin
     read_pmem_m = u_slave.slave_pmem_req && !u_slave.slave_pmem_we;
@@ -915,6 +922,94 @@ module ils_slave_formal
   end
 `endif
 
+`ifdef WRITE_FLOW
+  // ===========================================================================
+  // Write flow invariants
+  // ===========================================================================
+  // Strengthening for the induction. Every write burst whose address is
+  // accepted and whose response is not taken sits in the write address
+  // queue, the burst sequencer, the head beat, the writes in flight or the
+  // response queue, and holds its response credit from its start.
+
+  logic              write_queues_ok;
+  logic              write_shape_ok;
+  logic              write_open_tail;
+  logic [OPEN_W-1:0] write_started;
+  logic [OPEN_W-1:0] write_bursts;
+
+  always_comb begin
+    write_queues_ok = fifo_sound(
+      int'(u_slave.u_aw_fifo.count_q),
+      int'(u_slave.u_aw_fifo.read_ptr_q),
+      int'(u_slave.u_aw_fifo.write_ptr_q),
+      u_slave.u_aw_fifo.in_ready_q,
+      u_slave.u_aw_fifo.out_valid_q,
+      CMD_DEPTH,
+      settled_q
+    ) && fifo_sound(
+      int'(u_slave.u_w_fifo.count_q),
+      int'(u_slave.u_w_fifo.read_ptr_q),
+      int'(u_slave.u_w_fifo.write_ptr_q),
+      u_slave.u_w_fifo.in_ready_q,
+      u_slave.u_w_fifo.out_valid_q,
+      W_DEPTH,
+      settled_q
+    ) && fifo_sound(
+      int'(u_slave.u_wr_flight.count_q),
+      int'(u_slave.u_wr_flight.read_ptr_q),
+      int'(u_slave.u_wr_flight.write_ptr_q),
+      u_slave.u_wr_flight.in_ready_q,
+      u_slave.u_wr_flight.out_valid_q,
+      FLIGHT_DEPTH,
+      settled_q
+    ) && fifo_sound(
+      int'(u_slave.u_b_fifo.count_q),
+      int'(u_slave.u_b_fifo.read_ptr_q),
+      int'(u_slave.u_b_fifo.write_ptr_q),
+      u_slave.u_b_fifo.in_ready_q,
+      u_slave.u_b_fifo.out_valid_q,
+      B_DEPTH,
+      settled_q
+    );
+
+    // started bursts whose response is not queued yet
+    write_started = '0;
+    write_open_tail = 1'b0;
+    for (int slot = 0; slot < FLIGHT_DEPTH; slot++) begin
+      if (slot < int'(u_slave.u_wr_flight.count_q)) begin
+        automatic int index = fifo_slot(int'(u_slave.u_wr_flight.read_ptr_q), slot, FLIGHT_DEPTH);
+        write_started   = write_started + OPEN_W'(u_slave.u_wr_flight.entry_q[index].last);
+        write_open_tail = !u_slave.u_wr_flight.entry_q[index].last;
+      end
+    end
+    if (u_slave.u_wr_beat.beat_valid_q) begin
+      write_started   = write_started + OPEN_W'(u_slave.u_wr_beat.beat_q.last);
+      write_open_tail = !u_slave.u_wr_beat.beat_q.last;
+    end
+    write_shape_ok = !write_open_tail || u_slave.u_wr_beat.u_burst.active_q;
+    if (u_slave.u_wr_beat.u_burst.active_q) begin
+      write_started = write_started + 1'b1;
+    end
+
+    write_shape_ok &= int'(u_slave.b_credit_q) + int'(write_started)
+                      + int'(u_slave.u_b_fifo.count_q) == B_DEPTH;
+    write_bursts = write_started + OPEN_W'(u_slave.u_b_fifo.count_q)
+                   + OPEN_W'(u_slave.u_aw_fifo.count_q);
+  end
+
+  always_comb begin
+    if (rst_n && !settled_q) begin
+      assert (aw_open_q == 0);
+      assert (!u_slave.u_wr_beat.u_burst.active_q && !u_slave.u_wr_beat.beat_valid_q);
+    end
+    if (rst_n) begin
+      assert (write_queues_ok);
+      assert (write_shape_ok);
+      assert (write_bursts == aw_open_q);
+    end
+  end
+`endif
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -932,15 +1027,21 @@ module ils_slave_formal
   always_comb begin
     if (rst_n) begin
       // harness bounds
+      assert (aw_open_q != '1);
+`ifndef WRITE_FLOW
       assert (!ledger_push || ledger_pop || (ledger_count_q != (LEDGER_PTR_W + 1)'(LEDGER_DEPTH)));
-      assert ((aw_open_q != '1) && (w_open_q != '1));
+      assert (w_open_q != '1);
+`endif
 
       // response held until taken, never without its burst
       if (b_hold_q) begin
         assert (s_axi_bvalid && (s_axi_bid == bid_q) && (s_axi_bresp == bresp_q));
       end
       if (s_axi_bvalid) begin
-        assert ((aw_open_q != 0) && (w_open_q != 0));
+        assert (aw_open_q != 0);
+`ifndef WRITE_FLOW
+        assert (w_open_q != 0);
+`endif
       end
 
       // beat offered to the arbiter held until taken
@@ -951,6 +1052,7 @@ module ils_slave_formal
                 && (slave_arb_wr_data == wr_beat_data_q));
       end
 
+`ifndef WRITE_FLOW
       // tagged beat reaches the sub-banks once, where its address and strobes
       // say, and before the response of its burst
       if (tag_write) begin
@@ -980,6 +1082,7 @@ module ils_slave_formal
           end
         end
       end
+`endif
     end
   end
 `endif

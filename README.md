@@ -103,6 +103,7 @@ the testbench host loads inputs and drains results through AXI4.
 | AXI4 beat waiting at most 16 cycles for its sub-bank | proved, unbounded (abc pdr) | proved | `formal-axi-arb_grant` |
 | AXI4 slave write beats written once before BRESP | bounded proof, 11 cycles from reset | proved | `formal-axi-slave_write` |
 | AXI4 slave read data and responses in request order | bounded proof, 13 cycles from reset | proved | `formal-axi-slave_read` |
+| AXI4 slave write queues, credits and open-burst count | proved, unbounded (1-induction, smtbmc boolector) | proved | `formal-axi-slave_write_flow` |
 | AXI4 slave read queues, credits and open-burst count | proved, unbounded (1-induction, smtbmc boolector) | proved | `formal-axi-slave_read_flow` |
 | Planted faults of the units with their own testbenches | 28 of 30 killed, m02 and m06 waived | every row killed or proved equivalent, two waivers at most | `mutants-units` |
 
@@ -145,8 +146,8 @@ Each line is a failing test, a missed target or a feature not yet built.
   and 13 cycles from reset, so they cover write bursts of up to three beats
   and read bursts of up to five beats from address to response. Neither abc
   pdr nor k-induction with strengthening invariants closed them within the
-  run-time budget. Only the read queue and credit invariants are proved
-  unbounded. The issue interlock proof takes about six minutes
+  run-time budget. Only the queue, credit and open-burst invariants of
+  each side are proved unbounded. The issue interlock proof takes about six minutes
   with abc pdr and much longer on a busy machine. The AXI4
   checkers are bound in the AXI4 unit testbench only.
 - Synthesis: `make synth-timing` has not completed since the issue-stage
