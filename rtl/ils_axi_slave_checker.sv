@@ -449,3 +449,91 @@ module ils_axi_slave_checker
   else $error("data memory write retired before it was done");
 
 endmodule
+
+bind ils_axi_slave ils_axi_slave_checker #(
+  .LANES       (LANES),
+  .DMEM_WORDS  (DMEM_WORDS),
+  .AXI_DATA_W  (AXI_DATA_W),
+  .CMD_DEPTH   (CMD_DEPTH),
+  .W_DEPTH     (W_DEPTH),
+  .B_DEPTH     (B_DEPTH),
+  .R_DEPTH     (R_DEPTH),
+  .FLIGHT_DEPTH(FLIGHT_DEPTH)
+) u_checker (
+  .clk(clk),
+  .rst_n(rst_n),
+  .s_axi_awid(s_axi_awid),
+  .s_axi_awaddr(s_axi_awaddr),
+  .s_axi_awlen(s_axi_awlen),
+  .s_axi_awsize(s_axi_awsize),
+  .s_axi_awburst(s_axi_awburst),
+  .s_axi_wdata(s_axi_wdata),
+  .s_axi_wstrb(s_axi_wstrb),
+  .s_axi_wlast(s_axi_wlast),
+  .s_axi_arid(s_axi_arid),
+  .s_axi_araddr(s_axi_araddr),
+  .s_axi_arlen(s_axi_arlen),
+  .s_axi_arsize(s_axi_arsize),
+  .s_axi_arburst(s_axi_arburst),
+  .s_axi_bid(s_axi_bid),
+  .s_axi_bresp(s_axi_bresp),
+  .s_axi_bvalid(s_axi_bvalid),
+  .s_axi_bready(s_axi_bready),
+  .s_axi_rid(s_axi_rid),
+  .s_axi_rdata(s_axi_rdata),
+  .s_axi_rresp(s_axi_rresp),
+  .s_axi_rlast(s_axi_rlast),
+  .s_axi_rvalid(s_axi_rvalid),
+  .s_axi_rready(s_axi_rready),
+  .slave_arb_wr_valid(slave_arb_wr_valid),
+  .slave_arb_wr_row(slave_arb_wr_row),
+  .slave_arb_wr_sub(slave_arb_wr_sub),
+  .slave_arb_wr_halves(slave_arb_wr_halves),
+  .slave_arb_wr_data(slave_arb_wr_data),
+  .arb_slave_wr_ready(arb_slave_wr_ready),
+  .arb_slave_wr_done(arb_slave_wr_done),
+  .slave_arb_rd_valid(slave_arb_rd_valid),
+  .slave_arb_rd_row(slave_arb_rd_row),
+  .slave_arb_rd_sub(slave_arb_rd_sub),
+  .slave_arb_rd_lanes(slave_arb_rd_lanes),
+  .arb_slave_rd_ready(arb_slave_rd_ready),
+  .arb_slave_rd_valid(arb_slave_rd_valid),
+  .debug_host_pmem_en(debug_host_pmem_en),
+  .slave_pmem_req(slave_pmem_req),
+  .pmem_read_d(pmem_read_d),
+  .fifo_in_valid({
+    rd_take, wr_take, rd_flight_pop, b_push, s_axi_arvalid, s_axi_wvalid, s_axi_awvalid
+  }),
+  .fifo_in_ready({
+    rd_flight_ready,
+    wr_flight_ready,
+    r_fifo_ready,
+    b_fifo_ready,
+    s_axi_arready,
+    s_axi_wready,
+    s_axi_awready
+  }),
+  .fifo_out_valid({
+    rd_flight_valid,
+    wr_flight_valid,
+    s_axi_rvalid,
+    s_axi_bvalid,
+    ar_fifo_valid,
+    w_fifo_valid,
+    aw_fifo_valid
+  }),
+  .fifo_out_ready({
+    rd_flight_pop,
+    wr_flight_pop,
+    s_axi_rready,
+    s_axi_bready,
+    ar_fifo_ready,
+    w_fifo_ready,
+    aw_fifo_ready
+  }),
+  .wr_flight_head_dmem(wr_flight_head.dmem),
+  .rd_flight_head_target(rd_flight_head.target),
+  .rd_beat_valid(rd_beat_valid),
+  .b_credit_q(b_credit_q),
+  .r_credit_q(r_credit_q)
+);

@@ -276,3 +276,33 @@ module ils_bank_arb_checker
   end
 
 endmodule
+
+bind ils_bank_arb ils_bank_arb_checker #(
+  .LANES     (LANES),
+  .DMEM_WORDS(DMEM_WORDS)
+) u_checker (
+  .clk                (clk),
+  .rst_n              (rst_n),
+  .lane_arb_core_use_a(lane_arb_core_use_a),
+  .arb_issue_withhold (arb_issue_withhold),
+  .slave_arb_wr_valid (slave_arb_wr_valid),
+  .slave_arb_wr_row   (slave_arb_wr_row),
+  .slave_arb_wr_sub   (slave_arb_wr_sub),
+  .slave_arb_wr_halves(slave_arb_wr_halves),
+  .slave_arb_wr_data  (slave_arb_wr_data),
+  .arb_slave_wr_ready (arb_slave_wr_ready),
+  .arb_slave_wr_done  (arb_slave_wr_done),
+  .slave_arb_rd_valid (slave_arb_rd_valid),
+  .slave_arb_rd_row   (slave_arb_rd_row),
+  .slave_arb_rd_sub   (slave_arb_rd_sub),
+  .slave_arb_rd_lanes (slave_arb_rd_lanes),
+  .arb_slave_rd_ready (arb_slave_rd_ready),
+  .arb_slave_rd_valid (arb_slave_rd_valid),
+  .arb_lane_wr_row_m  (arb_lane_wr_row_m),
+  .arb_lane_wr_sub_m  (arb_lane_wr_sub_m),
+  .arb_lane_wr_mask_m (arb_lane_wr_mask_m),
+  .arb_lane_wr_data_m (arb_lane_wr_data_m),
+  .arb_lane_rd_row_m  (arb_lane_rd_row_m),
+  .arb_lane_rd_sub_m  (arb_lane_rd_sub_m),
+  .arb_lane_rd_req_m  (arb_lane_rd_req_m)
+);
