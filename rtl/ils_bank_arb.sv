@@ -46,8 +46,10 @@ module ils_bank_arb
   input  logic [     LANES-1:0][VDATA_W-1:0] lane_arb_rd_data_d
 );
 
-  localparam int unsigned WAIT_W = 5;
-  localparam logic [WAIT_W-1:0] WAIT_MAX = '1;
+  // A waiting beat is granted within 16 cycles, so its count stays below 16
+  // and needs no saturation. The bound checker flags a count that wraps.
+  localparam int unsigned WAIT_BOUND = 16;
+  localparam int unsigned WAIT_W = $clog2(WAIT_BOUND);
   localparam logic [WAIT_W-1:0] WAIT_HOLD = WAIT_W'(ARB_WITHHOLD_WAIT);
 
   // ===========================================================================
@@ -106,12 +108,12 @@ module ils_bank_arb
       read_wait_q  <= '0;
     end else begin
       if (slave_arb_wr_valid && !write_grant) begin
-        write_wait_q <= (write_wait_q == WAIT_MAX) ? WAIT_MAX : write_wait_q + 1'b1;
+        write_wait_q <= write_wait_q + 1'b1;
       end else begin
         write_wait_q <= '0;
       end
       if (slave_arb_rd_valid && !read_grant) begin
-        read_wait_q <= (read_wait_q == WAIT_MAX) ? WAIT_MAX : read_wait_q + 1'b1;
+        read_wait_q <= read_wait_q + 1'b1;
       end else begin
         read_wait_q <= '0;
       end

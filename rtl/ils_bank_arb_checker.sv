@@ -7,6 +7,7 @@ module ils_bank_arb_checker
 #(
   parameter  int unsigned LANES      = 16,
   parameter  int unsigned DMEM_WORDS = 1024,
+  parameter  int unsigned WAIT_W     = 4,
   localparam int unsigned ROW_W      = $clog2(DMEM_WORDS / SUB_BANKS)
 ) (
   input logic clk,
@@ -36,7 +37,11 @@ module ils_bank_arb_checker
   input logic [     LANES-1:0][VDATA_W-1:0] arb_lane_wr_data_m,
   input logic [     ROW_W-1:0]              arb_lane_rd_row_m,
   input logic [SUB_BANK_W-1:0]              arb_lane_rd_sub_m,
-  input logic [     LANES-1:0]              arb_lane_rd_req_m
+  input logic [     LANES-1:0]              arb_lane_rd_req_m,
+
+  // arbiter wait counters
+  input logic [WAIT_W-1:0] arb_write_wait,
+  input logic [WAIT_W-1:0] arb_read_wait
 );
 
   // A waiting beat is granted no later than its sixteenth cycle, and memory
@@ -217,6 +222,16 @@ module ils_bank_arb_checker
   assert property (@(posedge clk) disable iff (!rst_n) read_wait_q < WAIT_BOUND)
   else $error("read beat waited %0d cycles", read_wait_q);
 
+  // The arbiter counts the wait in a counter sized to the bound, so a
+  // mismatch here means the counter wrapped.
+  a_write_wait_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(arb_write_wait) == write_wait_q)
+  else $error("write wait counter reads %0d after %0d cycles", arb_write_wait, write_wait_q);
+
+  a_read_wait_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(arb_read_wait) == read_wait_q)
+  else $error("read wait counter reads %0d after %0d cycles", arb_read_wait, read_wait_q);
+
   a_withhold :
   assert property (@(posedge clk) disable iff (!rst_n)
     arb_issue_withhold == ((write_wait_q >= WITHHOLD_WAIT)
@@ -279,7 +294,8 @@ endmodule
 
 bind ils_bank_arb ils_bank_arb_checker #(
   .LANES     (LANES),
-  .DMEM_WORDS(DMEM_WORDS)
+  .DMEM_WORDS(DMEM_WORDS),
+  .WAIT_W    (WAIT_W)
 ) u_checker (
   .clk                (clk),
   .rst_n              (rst_n),
@@ -304,5 +320,7 @@ bind ils_bank_arb ils_bank_arb_checker #(
   .arb_lane_wr_data_m (arb_lane_wr_data_m),
   .arb_lane_rd_row_m  (arb_lane_rd_row_m),
   .arb_lane_rd_sub_m  (arb_lane_rd_sub_m),
-  .arb_lane_rd_req_m  (arb_lane_rd_req_m)
+  .arb_lane_rd_req_m  (arb_lane_rd_req_m),
+  .arb_write_wait     (write_wait_q),
+  .arb_read_wait      (read_wait_q)
 );

@@ -74,8 +74,10 @@ $(AXI_BUILD)/lsu_%/Vtb: $(LSU_RTL) $(LSU_TB)
 
 # A run that crashes, times out, trips an assertion or prints no summary
 # counts as one failure. The starvation run passes only when the checker
-# reports a host beat that waited too long.
+# reports a host beat that waited too long and, in the same cycle, the
+# arbiter wait counter wrapping. It allows two errors so both are printed.
 AXI_STARVE_TEXT := Assertion failed in ils_axi_tb.u_arb.u_checker.a_[a-z]*_wait_bound
+AXI_WRAP_TEXT   := Assertion failed in ils_axi_tb.u_arb.u_checker.a_[a-z]*_wait_no_wrap
 .PHONY: test-axi
 test-axi: $(foreach run,$(AXI_RUNS),$(AXI_BUILD)/$(run)/Vtb)
 	@passed=0; failed=0; \
@@ -94,12 +96,13 @@ test-axi: $(foreach run,$(AXI_RUNS),$(AXI_BUILD)/$(run)/Vtb)
 	  fi; \
 	done; \
 	dir=$(AXI_BUILD)/axi_small; \
-	timeout 1800 $$dir/Vtb $(AXI_RUN_FLAGS) +ignore_withhold $(call coverage_file,axi_starve) > $$dir/starve.log 2>&1; \
-	if grep -q '$(AXI_STARVE_TEXT)' $$dir/starve.log; then \
-	  echo "starvation: wait bound assertion fired"; \
+	timeout 1800 $$dir/Vtb $(AXI_RUN_FLAGS) +ignore_withhold +verilator+error+limit+2 \
+	  $(call coverage_file,axi_starve) > $$dir/starve.log 2>&1; \
+	if grep -q '$(AXI_STARVE_TEXT)' $$dir/starve.log && grep -q '$(AXI_WRAP_TEXT)' $$dir/starve.log; then \
+	  echo "starvation: wait bound and counter wrap assertions fired"; \
 	  passed=$$((passed + 1)); \
 	else \
-	  echo "starvation: wait bound assertion did not fire, see $$dir/starve.log"; \
+	  echo "starvation: wait bound or counter wrap assertion did not fire, see $$dir/starve.log"; \
 	  failed=$$((failed + 1)); \
 	fi; \
 	echo "$$passed passed, $$failed failed"; \
