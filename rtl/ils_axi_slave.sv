@@ -97,7 +97,6 @@ module ils_axi_slave
 
   localparam int unsigned B_COUNT_W = $clog2(B_DEPTH + 1);
   localparam int unsigned R_COUNT_W = $clog2(R_DEPTH + 1);
-  localparam int unsigned FLIGHT_COUNT_W = $clog2(FLIGHT_DEPTH + 1);
 
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;
@@ -404,18 +403,16 @@ module ils_axi_slave
   // Write completion
   // ===========================================================================
 
-  write_flight_t                      wr_flight_entry;
-  logic                               wr_flight_valid;
-  write_flight_t                      wr_flight_head;
-  logic                               wr_flight_pop;
-  logic          [FLIGHT_COUNT_W-1:0] wr_done_pending_q;
-  logic                               wr_done_ready;
-  axi_resp_e                          wr_resp_q;
-  logic                               b_push;
-  axi_b_t                             b_entry;
+  write_flight_t wr_flight_entry;
+  logic          wr_flight_valid;
+  write_flight_t wr_flight_head;
+  logic          wr_flight_pop;
+  axi_resp_e     wr_resp_q;
+  logic          b_push;
+  axi_b_t        b_entry;
   // The credit keeps room for every push, the bound checker samples the flag
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                               b_fifo_ready;
+  logic          b_fifo_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -440,23 +437,16 @@ module ils_axi_slave
     .out_ready(wr_flight_pop)
   );
 
-  // Done pulses are counted because one can arrive before its beat is at the head
-  assign wr_done_ready = arb_slave_wr_done || (wr_done_pending_q != '0);
-  assign wr_flight_pop = wr_flight_valid && (!wr_flight_head.dmem || wr_done_ready);
+  // The done pulse comes two cycles after the grant, and every beat ahead
+  // leaves within two cycles of its take, so the pulse always finds its own
+  // beat at the head. The bound checker holds this.
+  assign wr_flight_pop = wr_flight_valid && (!wr_flight_head.dmem || arb_slave_wr_done);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_done_pending_q <= '0;
-      wr_resp_q         <= RESP_OKAY;
-    end else begin
-      if (arb_slave_wr_done && !(wr_flight_pop && wr_flight_head.dmem)) begin
-        wr_done_pending_q <= wr_done_pending_q + 1'b1;
-      end else if (!arb_slave_wr_done && wr_flight_pop && wr_flight_head.dmem) begin
-        wr_done_pending_q <= wr_done_pending_q - 1'b1;
-      end
-      if (wr_flight_pop) begin
-        wr_resp_q <= wr_flight_head.last ? RESP_OKAY : resp_merge(wr_resp_q, wr_flight_head.resp);
-      end
+      wr_resp_q <= RESP_OKAY;
+    end else if (wr_flight_pop) begin
+      wr_resp_q <= wr_flight_head.last ? RESP_OKAY : resp_merge(wr_resp_q, wr_flight_head.resp);
     end
   end
 

@@ -278,10 +278,12 @@ module ils_axi_slave_checker
       && (rd_flight_head_target == TARGET_DMEM))
   else $error("data memory read data arrived for another beat");
 
+  // The slave keeps no count of early done pulses, so each must find its
+  // data memory beat at the head of the writes in flight.
   a_write_done_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-    arb_slave_wr_done |-> fifo_out_valid[FIFO_WR_FLIGHT])
-  else $error("write done with no write in flight");
+    arb_slave_wr_done |-> fifo_out_valid[FIFO_WR_FLIGHT] && wr_flight_head_dmem)
+  else $error("write done with no data memory write at the head");
 
   // ===========================================================================
   // Program memory
