@@ -155,11 +155,14 @@ module ils_axi_slave_checker
   // Reset
   // ===========================================================================
 
+  // The check starts at the second clock. A reset that is already low at
+  // power-up, as the synchronizer output of the top level can be, gives the
+  // flops no edge, so the simulator resets them only at the first clock.
   a_reset_quiet :
   assert property (@(posedge clk)
-    !rst_n |-> !fifo_in_ready[FIFO_AW] && !fifo_in_ready[FIFO_W] && !fifo_in_ready[FIFO_AR]
-               && !s_axi_bvalid && !s_axi_rvalid
-               && !slave_arb_wr_valid && !slave_arb_rd_valid && !slave_pmem_req)
+    ##1 (!rst_n |-> !fifo_in_ready[FIFO_AW] && !fifo_in_ready[FIFO_W] && !fifo_in_ready[FIFO_AR]
+                    && !s_axi_bvalid && !s_axi_rvalid
+                    && !slave_arb_wr_valid && !slave_arb_rd_valid && !slave_pmem_req))
   else $error("ready or valid high in reset");
 
   // ===========================================================================
