@@ -6,9 +6,18 @@ class ils_tb_traffic_item;
   ils_axi_txn        txn;
   bit         [31:0] low;
   bit         [31:0] high;
-  bit         [ 1:0] expect_resp = AXI_RESP_OKAY;
-  bit                unmapped    = 1'b0;
+  bit         [ 1:0] expect_resp  = AXI_RESP_OKAY;
+  bit                unmapped     = 1'b0;
+  longint            posted_cycle = 0;
 endclass
+
+// burst shape chosen by a test, placed and filled when it is posted
+typedef struct {
+  bit          write;
+  int unsigned size;
+  int unsigned beats;
+  bit [31:0]   address;
+} ils_tb_burst_t;
 
 // Reads and writes stay inside one byte range of data memory that the
 // program leaves alone. A read never overlaps an outstanding write and the
@@ -25,10 +34,13 @@ class ils_tb_traffic;
   int unsigned               partial_percent      = 4;
   int unsigned               unmapped_percent     = 3;
   int unsigned               max_beats            = 16;
+  int unsigned               long_percent         = 10;
   int unsigned               reads                = 0;
   int unsigned               writes               = 0;
   int unsigned               beats                = 0;
   ils_tb_traffic_item        active          [$];
+  ils_tb_burst_t             queued          [$];
+  ils_tb_traffic_item        queued_items    [$];
 
   function new(ils_tb_env env, bit [63:0] seed, bit [31:0] region_low, bit [31:0] region_high);
     this.env         = env;
@@ -52,22 +64,61 @@ class ils_tb_traffic;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Placement
+  // ---------------------------------------------------------------------------
+
+  // longest narrow INCR burst of one size that fits the region and a page
+  function int unsigned long_beats(int unsigned size);
+    int unsigned limit;
+    limit = 256;
+    if ((4096 >> size) < limit) limit = 4096 >> size;
+    if (((region_high - region_low) >> size) < limit) limit = (region_high - region_low) >> size;
+    return limit;
+  endfunction
+
+  // Random INCR start inside the region. A burst that would cross a 4 KiB
+  // page is moved down to end on the page boundary instead.
+  function bit place_incr(int unsigned bytes, bit [31:0] total, output bit [31:0] address);
+    address = region_low + rng.below(region_high - region_low - total + 1);
+    address = (address / bytes) * bytes;
+    if ((address / 4096) != ((address + total - 1) / 4096))
+      address = ((address + total - 1) / 4096) * 4096 - total;
+    return address >= region_low && address + total <= region_high;
+  endfunction
+
+  function void queue_burst(bit write, int unsigned size, int unsigned beats);
+    ils_tb_burst_t request;
+    bit            placed;
+    request.write = write;
+    request.size  = size;
+    request.beats = beats;
+    placed        = 1'b0;
+    for (int unsigned attempt = 0; attempt < 100 && !placed; attempt++) begin
+      placed = place_incr(1 << size, beats << size, request.address);
+    end
+    if (!placed) begin
+      ils_tb_log::error($sformatf("no place for %0d beats of size %0d", beats, size));
+      return;
+    end
+    if (!write && rng.chance(30)) request.address += rng.below(1 << size);
+    queued.push_back(request);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Generation
   // ---------------------------------------------------------------------------
 
   function ils_tb_traffic_item generate_item();
-    ils_tb_traffic_item        item;
-    ils_axi_txn                txn;
-    bit                        write;
-    bit                 [ 1:0] burst;
-    int unsigned               size;
-    int unsigned               bytes;
-    int unsigned               count;
-    int unsigned               pick;
-    bit                 [31:0] address;
-    bit                 [31:0] total;
+    bit                 write;
+    bit          [ 1:0] burst;
+    int unsigned        size;
+    int unsigned        bytes;
+    int unsigned        count;
+    int unsigned        pick;
+    bit          [31:0] address;
+    bit          [31:0] total;
+    bit                 unmapped;
 
-    item  = new();
     write = rng.chance(50);
     size  = write ? rng.range(2, $clog2(TB_AXI_BYTES)) : rng.range(0, $clog2(TB_AXI_BYTES));
     bytes = 1 << size;
@@ -76,7 +127,11 @@ class ils_tb_traffic;
     case (burst)
       AXI_BURST_WRAP:  count = 2 << rng.below(4);
       AXI_BURST_FIXED: count = rng.range(1, 4);
-      default:         count = rng.range(1, max_beats);
+      default: begin
+        count = rng.range(1, max_beats);
+        if (bytes < TB_AXI_BYTES && long_beats(size) > max_beats && rng.chance(long_percent))
+          count = rng.range(max_beats + 1, long_beats(size));
+      end
     endcase
 
     // whole burst inside the region and inside one 4 KiB page
@@ -86,21 +141,31 @@ class ils_tb_traffic;
       address = region_low + rng.below((region_high - region_low) / total) * total;
       address = (address / total) * total + rng.below(count) * bytes;
       if ((address / total) * total < region_low) return null;
+    end else if (burst == AXI_BURST_INCR) begin
+      if (!place_incr(bytes, total, address)) return null;
+      if (!write && rng.chance(20)) address += rng.below(bytes);
     end else begin
       address = region_low + rng.below(region_high - region_low - total + 1);
       address = (address / bytes) * bytes;
-      if (!write && burst == AXI_BURST_INCR && rng.chance(20)) address += rng.below(bytes);
     end
-    if (burst == AXI_BURST_INCR && (address / 4096) != ((address + total - 1) / 4096)) return null;
 
-    item.unmapped = rng.chance(unmapped_percent);
-    if (item.unmapped) address = 32'h0004_0000 + (address & 32'hFFF);
-    txn = env.axi.make(write, address, count, size, burst, rng.below(16));
+    unmapped = rng.chance(unmapped_percent);
+    if (unmapped) address = 32'h0004_0000 + (address & 32'hFFF);
+    return build_item(write, address, count, size, burst, unmapped);
+  endfunction
+
+  function ils_tb_traffic_item build_item(bit write, bit [31:0] address, int unsigned count,
+                                          int unsigned size, bit [1:0] burst, bit unmapped);
+    ils_tb_traffic_item item;
+    ils_axi_txn         txn;
+    item          = new();
+    item.unmapped = unmapped;
+    txn           = env.axi.make(write, address, count, size, burst, rng.below(16));
     txn.span(item.low, item.high);
-    if (!item.unmapped && (item.low < region_low || item.high >= region_high)) return null;
+    if (!unmapped && (item.low < region_low || item.high >= region_high)) return null;
     if (overlaps(write, item.low, item.high)) return null;
     item.txn         = txn;
-    item.expect_resp = item.unmapped ? AXI_RESP_DECERR : AXI_RESP_OKAY;
+    item.expect_resp = unmapped ? AXI_RESP_DECERR : AXI_RESP_OKAY;
     if (write) fill_write(item);
     return item;
   endfunction
@@ -202,10 +267,27 @@ class ils_tb_traffic;
           active.delete(i);
         end
       end
-      if (!stop && active.size() < max_outstanding && rng.chance(post_percent)) begin
+      if (!stop && active.size() < max_outstanding) begin
         ils_tb_traffic_item item;
-        item = generate_item();
+        item = null;
+        if (queued.size() != 0) begin
+          item = build_item(
+            queued[0].write,
+            queued[0].address,
+            queued[0].beats,
+            queued[0].size,
+            AXI_BURST_INCR,
+            1'b0
+          );
+          if (item != null) begin
+            void'(queued.pop_front());
+            queued_items.push_back(item);
+          end
+        end else if (rng.chance(post_percent)) begin
+          item = generate_item();
+        end
         if (item != null) begin
+          item.posted_cycle = ils_monitor_hub::cycle;
           void'(env.axi.post(item.txn));
           active.push_back(item);
         end
@@ -215,7 +297,9 @@ class ils_tb_traffic;
     running = 1'b0;
   endtask
 
+  // queued bursts go out before the loop stops
   task finish();
+    while (running && queued.size() != 0) @(posedge env.axi_vif.clk);
     stop = 1'b1;
     while (running) @(posedge env.axi_vif.clk);
   endtask
