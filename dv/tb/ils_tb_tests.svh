@@ -1278,6 +1278,135 @@ class ils_test_axi_contention extends ils_tb_directed;
   endtask
 endclass
 
+// Narrow INCR bursts of 17 to 256 beats at every size below the bus width,
+// while the core loads and stores on the same sub-banks in other rows
+class ils_test_axi_long_incr extends ils_tb_directed;
+  localparam int unsigned RING_WORDS = 64;
+  localparam int unsigned INNER_COUNT = 200;
+
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  // core accesses to a lane and sub-bank of the burst while it was outstanding
+  function int unsigned core_contention(ils_tb_traffic_item item);
+    ils_axi_txn  txn;
+    bit          covered[TB_LANES][SUB_BANKS];
+    longint      first;
+    longint      last;
+    int unsigned bytes;
+    int unsigned count;
+
+    txn   = item.txn;
+    bytes = 1 << txn.size;
+    for (int unsigned beat = 0; beat <= txn.len; beat++) begin
+      bit [31:0] base;
+      base = (txn.beat_address(beat) / bytes) * bytes;
+      for (int unsigned offset = 0; offset < bytes; offset += 8) begin
+        int unsigned word;
+        word                                            = (base + offset) >> 3;
+        covered[word%TB_LANES][(word/TB_LANES)%SUB_BANKS] = 1'b1;
+      end
+    end
+
+    // the hub counts its own cycles, so the port times are taken from the post
+    first = item.posted_cycle + (txn.address_cycle - txn.queue_cycle);
+    last  = item.posted_cycle + (txn.done_cycle - txn.queue_cycle);
+    count = 0;
+    foreach (ils_monitor_hub::loads[i]) begin
+      memory_event_t access;
+      access = ils_monitor_hub::loads[i];
+      if (access.cycle >= first && access.cycle <= last &&
+          covered[access.lane][(access.addr32>>1)%SUB_BANKS])
+        count++;
+    end
+    foreach (ils_monitor_hub::stores[i]) begin
+      memory_event_t access;
+      access = ils_monitor_hub::stores[i];
+      if (access.cycle >= first && access.cycle <= last &&
+          covered[access.lane][(access.addr32>>1)%SUB_BANKS])
+        count++;
+    end
+    return count;
+  endfunction
+
+  virtual task body();
+    ils_tb_traffic traffic;
+    bit [31:0]     host_low;
+    bit [31:0]     host_high;
+    int unsigned   total_beats;
+    int unsigned   outer_count;
+    int unsigned   loop_end;
+
+    // host bursts between the load ring and the store ring
+    host_low  = dmem_byte_address(0, input_base + RING_WORDS);
+    host_high = dmem_byte_address(0, output_base);
+    traffic   = new(env, seed + 13, host_low, host_high);
+    traffic.post_percent = 0;
+
+    // the longest burst that fits and one of random length, per size and
+    // direction. Writes start at word size, as in the random traffic.
+    for (int unsigned size = 0; (1 << size) < TB_AXI_BYTES; size++) begin
+      for (int unsigned write = 0; write < 2; write++) begin
+        if (write == 1 && size < 2) continue;
+        traffic.queue_burst(write[0], size, traffic.long_beats(size));
+        traffic.queue_burst(write[0], size, rng.range(17, traffic.long_beats(size)));
+      end
+    end
+    total_beats = 0;
+    foreach (traffic.queued[i]) total_beats += traffic.queued[i].beats;
+
+    // Loads walk every sub-bank and stores stay on sub-bank 0. The program
+    // runs about four cycles per host beat, so it outlasts the traffic.
+    env.randomize_dmem_image();
+    fill_f32(input_base, RING_WORDS);
+    emit_load_inputs(4);
+    emit_output_pointer();
+    void'(code.emit(asm::seta(6, AFIELD_MLEN, RING_WORDS)));
+    void'(code.emit(asm::seta(6, AFIELD_MBASE, output_base)));
+    void'(code.emit(asm::seta(0, AFIELD_PTR, input_base)));
+    void'(code.emit(asm::seta(0, AFIELD_MLEN, RING_WORDS)));
+    void'(code.emit(asm::seta(0, AFIELD_MBASE, input_base)));
+    outer_count = 2 * total_beats / INNER_COUNT + 1;
+    if (outer_count > 1023) outer_count = 1023;
+    loop_end = code.cursor + 3;
+    void'(code.emit(asm::loop(loop_end, outer_count)));
+    void'(code.emit(asm::loop(loop_end, INNER_COUNT)));
+    void'(code.emit(.ls(asm::mem(L_LD64, 8, 0, AMODE_POSTIMM, 2)), .c0(add(4, 0, 1))));
+    void'(code.emit(.ls(asm::mem(L_ST64, 2, 6, AMODE_POSTIMM, 8))));
+    void'(code.emit(asm::end_op()));
+
+    prepare_model(1'b1);
+    run_model();
+    load_all();
+    launch();
+    fork
+      traffic.run();
+    join_none
+    traffic.finish();
+    if (env.axil_vif.irq) ils_tb_log::error("program ended before the host bursts");
+    finish_run();
+    ils_tb_log::info($sformatf("host traffic: %0d reads, %0d writes, %0d beats", traffic.reads,
+                               traffic.writes, traffic.beats));
+
+    foreach (traffic.queued_items[i]) begin
+      int unsigned count;
+      count = core_contention(traffic.queued_items[i]);
+      if (count == 0)
+        ils_tb_log::error($sformatf("%s met no core access on its sub-banks",
+                                    traffic.queued_items[i].txn.describe()));
+      else
+        ils_tb_log::info($sformatf("%s met %0d core accesses on its sub-banks",
+                                   traffic.queued_items[i].txn.describe(), count));
+    end
+
+    check_run();
+    env.check_dmem(model, 0, host_low);
+    env.check_dmem(null, host_low, host_high);
+    env.check_dmem(model, host_high, DMEM_BYTES);
+  endtask
+endclass
+
 // RREADY low with writes and core traffic going on
 class ils_test_rready_low extends ils_tb_directed;
   function new(string name, bit [63:0] seed, ils_tb_env env);
@@ -3012,6 +3141,7 @@ function automatic ils_tb_test create_test(string name, bit [63:0] seed, ils_tb_
     `ILS_TB_CASE("semaphore_host", ils_test_semaphore_host)
     `ILS_TB_CASE("start_ignored", ils_test_start_ignored)
     `ILS_TB_CASE("axi_contention", ils_test_axi_contention)
+    `ILS_TB_CASE("axi_long_incr", ils_test_axi_long_incr)
     `ILS_TB_CASE("rready_low", ils_test_rready_low)
     `ILS_TB_CASE("axi_strobes", ils_test_axi_strobes)
     `ILS_TB_CASE("pmem_strobes", ils_test_pmem_strobes)
