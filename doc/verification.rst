@@ -58,10 +58,14 @@ Directed tests cover loops, address rings, lane offsets, special values,
 faults, run control, breakpoints, semaphores, AXI4 contention, strobes and
 reset under traffic. Random tests run programs from the constrained-random
 generator with a chosen share of dependent bundles, with or without random
-AXI4 traffic to the part of data memory that the program leaves alone. The
-kernel test runs the MMSE inversion kernel on 1,024 matrices and checks its
-accuracy. The test lists are in the top-level testbench makefile, one run
-per test and seed.
+AXI4 traffic to the part of data memory that the program leaves alone.
+The traffic mixes INCR, WRAP and FIXED bursts of every size and is checked
+against the testbench's image of data memory. INCR bursts have 1 to 16
+beats, except that one narrow INCR burst in ten is drawn with 17 to 256
+beats, as far as its region and its 4 KiB page allow. The kernel test runs
+the MMSE inversion kernel on 1,024 matrices and checks its accuracy. The
+test lists are in the top-level testbench makefile, one run per test and
+seed.
 
 2 Coverage
 ==========
@@ -205,9 +209,6 @@ coverage exclusion list. The known bins are given below.
    Distance 0 between special function,          These operations all use compute slot 1,
    exchange and reduction of different classes   which holds one operation per bundle
    (six bins)
-   INCR bursts of 17 to 256 beats below the bus  Not hit yet, because the random AXI4 traffic
-   width (four read and two write bins)          draws at most 16 beats. These bins are
-                                                 reachable and still need a test.
    ============================================= ============================================
 
 The coverage figures merge the unit tests and the small build's top-level
@@ -217,8 +218,9 @@ coverage model takes over half an hour to compile.
 3.4 Tests for cover points
 --------------------------
 
-Three top-level tests exist for cover points that the other tests leave
-open. They are listed below and run in the small build.
+Four top-level tests exist for cover points that the other tests leave
+open or hit only by chance. They are listed below. All four run in the
+small build, and ``axi_long_incr`` also runs in the large build.
 
 .. table:: Cover point tests
 
@@ -235,6 +237,13 @@ open. They are listed below and run in the small build.
                          ends, ``RCP`` and ``RSQ`` of every special input class in both
                          formats, binary16 ``MAC`` overflow in both compute slots, and
                          FIXED bursts of eight beats at every size
+   ``axi_long_incr``     INCR reads at every size below the bus width and INCR writes from
+                         word size up, two of each with 17 to 256 beats (the longest that fits
+                         its region and page, and one of random length), while the core loads
+                         on every sub-bank and stores on sub-bank 0 in other rows. Each burst
+                         must meet a core access on one of its sub-banks while it is
+                         outstanding, and every burst is checked against the image of data
+                         memory as in the random traffic
    ===================== =====================================================================
 
 4 Formal proofs
