@@ -31,7 +31,7 @@ coverage_tb_flags = $(if $(COVERAGE_ON),$(COVERAGE_VFLAGS) +define+ILS_TB_COVERA
 # =============================================================================
 
 COVERAGE_TARGETS := test-cmac test-sfu test-permute test-axi test-fetch test-issue \
-                    test-top-small
+                    test-top-small test-top-large
 
 COVERAGE_RUNS_test-cmac      := cmac
 COVERAGE_RUNS_test-sfu       := sfu

@@ -9,9 +9,7 @@ TB_JOBS     ?= $(shell nproc)
 TB_TIMEOUT  ?= 1800
 TB_COVERAGE := $(if $(filter 1,$(COVERAGE)),_coverage)
 
-# The coverage model of the large build takes over half an hour to compile,
-# so coverage is collected on the small build only.
-TB_COVERAGE_BUILDS := small
+TB_COVERAGE_BUILDS := small large
 tb_folder = top_$(1)$(if $(filter $(1),$(TB_COVERAGE_BUILDS)),$(TB_COVERAGE))
 PYTHON      ?= python3
 
@@ -39,13 +37,12 @@ TB_DEFINES_large := +define+ILS_TB_LANES=16 +define+ILS_TB_DMEM_WORDS=1024 \
                     +define+ILS_TB_AXI_DATA_W=512 +define+ILS_TB_DMEM_MACRO=1
 
 TB_VFLAGS := \
-  --binary --timing --assert -j 0 \
+  --binary --timing --assert \
   --top-module ils_tb_top \
   --timescale 1ns/1ps \
   --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style \
-  -I$(TB_DIR) \
-  -CFLAGS -O1
+  -I$(TB_DIR)
 
 # =============================================================================
 # Test lists (test:seed)
@@ -85,14 +82,29 @@ TB_TESTS_large := \
 
 .PHONY: test-top-small test-top-large
 
+# Jobs of one model build, for Verilation and for the C++ compile
+TB_BUILD_JOBS                ?= $(shell nproc)
+TB_BUILD_JOBS_large_coverage ?= $(TB_BUILD_JOBS)
+
+# Code that runs once (constructors, settle code at time zero and coverage
+# point tables) is compiled at -O0. It is half of the C++ of the large
+# coverage model.
+TB_CXX := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
+tb_build = $(firstword $(subst _, ,$(1)))
+
 # The RTL checkers bind themselves, so their list goes in with the design.
-# The stem is the build name, with _coverage for a coverage model.
-$(BUILD)/top_%/Vils_tb_top: $(TB_RTL_F) $(TB_CHECK_F) $(TB_RTL) $(TB_SOURCES) $(TB_HEADERS) \
+# The stem is the build name, with _coverage for a coverage model. The
+# sources are expanded a second time because the streaming kernel makefile
+# adds its package after this rule has been read.
+.SECONDEXPANSION:
+$(BUILD)/top_%/Vils_tb_top: $(TB_RTL_F) $(TB_CHECK_F) $(TB_RTL) $$(TB_SOURCES) $(TB_HEADERS) \
                             $(TB_DIR)/tb.mk
 	@mkdir -p $(@D)
-	MAKEFLAGS= $(VERILATOR) $(TB_VFLAGS) $(TB_DEFINES_$(firstword $(subst _, ,$*))) \
+	MAKEFLAGS= $(VERILATOR) $(TB_VFLAGS) -j $(or $(TB_BUILD_JOBS_$*),$(TB_BUILD_JOBS)) \
+	  -MAKEFLAGS "$(TB_CXX)" $(TB_DEFINES_$(call tb_build,$*)) \
 	  -f $(TB_RTL_F) -f $(TB_CHECK_F) $(TB_SOURCES) \
-	  $(if $(findstring _coverage,$*),$(call coverage_tb_flags,top_$(firstword $(subst _, ,$*)))) \
+	  $(if $(findstring _coverage,$*),$(call coverage_tb_flags,top_$(call tb_build,$*))) \
 	  -Mdir $(@D)/obj -o ../Vils_tb_top > $(@D)/build.log 2>&1 || \
 	  { tail -40 $(@D)/build.log; exit 1; }
 
