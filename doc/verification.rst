@@ -69,12 +69,13 @@ per test and seed.
 2.1 Collection
 --------------
 
-``make test COVERAGE=1`` builds every unit and top-level testbench with
-Verilator line, branch and user coverage, in object folders of its own
-(suffix ``_coverage``), and each run writes its own data file to
-``$(BUILD)/coverage/``. ``make coverage`` merges the files of every expected
-run with ``verilator_coverage`` and checks the figures below. When the
-folder holds no data it first runs ``make test COVERAGE=1``. The target
+``make test COVERAGE=1`` builds every unit testbench and the top-level
+testbench of both builds with Verilator line, branch and user coverage, in
+object folders of their own (suffix ``_coverage``), and each run writes its
+own data file to ``$(BUILD)/coverage/``. The top-level test lists are the
+same with and without coverage. ``make coverage`` merges the files of every
+expected run with ``verilator_coverage`` and checks the figures below. When
+the folder holds no data it first runs ``make test COVERAGE=1``. The target
 fails when an expected data file is missing or cannot be parsed, when a
 figure is below its minimum, or when a cover point of the test plan is not
 hit and not listed as known. CI runs ``make test COVERAGE=1`` followed by
@@ -84,6 +85,44 @@ Line points are kept out of testbench code, while covergroups in the
 testbench are recorded. The reference model checks (``test-model``,
 ``test-kernel-model`` and ``test-stream-model``) run no RTL and are built
 without coverage.
+
+The coverage model of the large build is the largest C++ compile of the
+project. Verilator emits separate evaluation code for each of the 16 lanes,
+so the model holds 396 MB of C++ in 657 files. Nearly half of it (188 MB)
+is settle code that runs once at time zero. The top-level builds use the options
+below, with and without coverage.
+
+.. table:: Top-level build options
+
+   ================================ ================= ===========================================
+   Option                           Value             Reason
+   ================================ ================= ===========================================
+   ``OPT_FAST``                     ``-O1``           Evaluation code, run every cycle
+   ``OPT_SLOW``                     ``-O0``           Constructors, settle code and coverage
+                                                      point tables, run once
+   ``OPT_GLOBAL``                   ``-O1``           Verilator run-time library
+   ``TB_BUILD_JOBS``                number of cores   Verilation threads and C++ jobs of one
+                                                      model
+   ``TB_BUILD_JOBS_large_coverage`` ``TB_BUILD_JOBS`` The same for the large coverage model
+   ================================ ================= ===========================================
+
+Compile times of single files of the large coverage model are given below.
+They were measured with one compiler at a time on the shared eight-core
+machine at a load average between 22 and 30, and are user plus system
+CPU time. Verilating the model took 318 s of wall-clock time with two
+threads under the same load.
+
+.. table:: Compile time of one file
+
+   ================================= ======= ========== ==========
+   File                              Size    ``-O1``    ``-O0``
+   ================================= ======= ========== ==========
+   Lane evaluation code              1.6 MB  16 s       9 s
+   Lane settle code                  1.8 MB  311 s      15 s
+   ================================= ======= ========== ==========
+
+The settle code compiles 20 times faster at ``-O0`` and runs only once,
+so no optimization is asked for it.
 
 2.2 Code coverage
 -----------------
@@ -210,9 +249,8 @@ coverage exclusion list. The known bins are given below.
                                                  reachable and still need a test.
    ============================================= ============================================
 
-The coverage figures merge the unit tests and the small build's top-level
-tests. The large build's top-level tests run without coverage, because its
-coverage model takes over half an hour to compile.
+The coverage figures merge the unit tests and the top-level tests of both
+builds.
 
 3.4 Tests for cover points
 --------------------------
