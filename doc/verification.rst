@@ -109,7 +109,7 @@ below, with and without coverage.
 Compile times of single files of the large coverage model are given below.
 They were measured with one compiler at a time on the shared eight-core
 machine at a load average between 22 and 30, and are user plus system
-CPU time. Verilating the model took 318 s of wall-clock time with two
+CPU time. Verilating the model took 240 s of wall-clock time with four
 threads under the same load.
 
 .. table:: Compile time of one file
@@ -122,7 +122,9 @@ threads under the same load.
    ================================= ======= ========== ==========
 
 The settle code compiles 20 times faster at ``-O0`` and runs only once,
-so no optimization is asked for it.
+so no optimization is asked for it. A complete build of the large coverage
+model with these options has not been timed yet, because the shared machine
+gave the compile less than one core.
 
 2.2 Code coverage
 -----------------
