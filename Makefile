@@ -95,8 +95,9 @@ formal: $(FORMAL_TARGETS)
 	@test -n "$(strip $(FORMAL_TARGETS))" || { echo "formal: no proofs"; exit 1; }
 	@echo "formal: $(words $(FORMAL_TARGETS)) proof targets passed"
 
-TESTS := test-model test-kernel-model test-stream-model test-cmac test-sfu test-permute test-axi test-fetch \
-         test-issue test-top-small test-top-large
+# The top-level builds take longest, so they start first.
+TESTS := test-top-large test-top-small test-model test-kernel-model test-stream-model test-cmac test-sfu \
+         test-permute test-axi test-fetch test-issue
 TEST_JOBS ?= 3
 
 # Each target runs to the end and leaves its verdict, so the summary names
