@@ -12,13 +12,19 @@ Results per row:
   no-build  the copy did not compile (no kill, the row must leave the table)
   lint      only the lint step of the target failed (no kill)
   error     the target failed with no check, assertion or watchdog named
-  stale     the old text is gone from the file or found more than once
+  stale     the old text is gone from the file
   skipped   the target fails without a fault
   equivalent  the target passed and the eqy proof named in the waiver closed
 
 A waiver that starts with "eqy:" names a proof in dv/mutants/eqy/<id>.eqy
 that is run on every survivor of that row. Only a closed proof accepts the
 row, and such rows do not count against the waivers.
+
+A row whose old text has left its recorded line is applied where the text
+is now. When the text occurs more than once, the occurrence is taken that
+held the row at its draw (the same rank, found through the commit that
+added the row), or else the one nearest the recorded line. The result line
+names the line used.
 
 The last line is "N passed, M failed", where passed counts killed rows and
 failed counts the others, stale and no-build rows included. The exit status
@@ -80,6 +86,7 @@ def read_table(path):
             sys.exit(f"run_mutants: {path}:{number}: expected {len(COLUMNS)} fields, "
                      f"found {len(fields)}")
         row = dict(zip(COLUMNS, fields))
+        row["raw"] = raw
         if not row["line"].isdigit():
             sys.exit(f"run_mutants: {path}:{number}: bad line number {row['line']}")
         rows.append(row)
@@ -106,34 +113,59 @@ def make_copy(root, destination):
             raise FileNotFoundError(source)
 
 
+def holds_old(text, row):
+    return text.split("//", 1)[0].strip() == row["old"]
+
+
+def drawn_rank(root, table, row):
+    """Rank of the row's line among the lines holding its old text when the row
+    was drawn, as (rank, count), or None without that history."""
+    try:
+        commits = subprocess.run(
+            ["git", "-C", str(root), "log", "--reverse", "--format=%H", "-S", row["raw"],
+             "--", str(table)], capture_output=True, text=True, check=True).stdout.split()
+        if not commits:
+            return None
+        text = subprocess.run(["git", "-C", str(root), "show", f"{commits[0]}:{row['file']}"],
+                              capture_output=True, text=True, check=True).stdout
+    except (OSError, subprocess.CalledProcessError):
+        return None
+    found = [number for number, line in enumerate(text.split("\n"), 1) if holds_old(line, row)]
+    recorded = int(row["line"])
+    if recorded not in found:
+        return None
+    return found.index(recorded), len(found)
+
+
 def apply_fault(copy, row):
-    """Apply the row's change to the copy, return (line used, None or why stale)."""
+    """Apply the row's change to the copy, return (line used, how, None or why stale)."""
     path = copy / row["file"]
     if not path.is_file():
-        return 0, f"{row['file']} is gone"
+        return 0, "", f"{row['file']} is gone"
     lines = path.read_text().split("\n")
     recorded = int(row["line"])
-
-    # An edit above the line moves it, so the old text is looked up in the
-    # file when the recorded line no longer holds it.
-    def holds(number):
-        return lines[number - 1].split("//", 1)[0].strip() == row["old"]
-
-    if recorded <= len(lines) and holds(recorded):
+    how = ""
+    found = [number for number in range(1, len(lines) + 1) if holds_old(lines[number - 1], row)]
+    if recorded in found:
         number = recorded
-    else:
-        found = [number for number in range(1, len(lines) + 1) if holds(number)]
-        if not found:
-            return 0, f"{row['file']}:{recorded} old text is gone from the file"
-        if len(found) > 1:
-            return 0, (f"{row['file']}:{recorded} old text is ambiguous, at lines "
-                       f"{', '.join(str(number) for number in found)}")
+    elif not found:
+        return 0, "", f"{row['file']}:{recorded} old text is gone from the file"
+    elif len(found) == 1:
         number = found[0]
+        how = "moved"
+    elif row.get("rank") and row["rank"][1] == len(found):
+        number = found[row["rank"][0]]
+        how = f"occurrence {row['rank'][0] + 1} of {len(found)} as drawn"
+    else:
+        # The rank at the draw is unknown or the count has changed, so the
+        # nearest occurrence is the best guess.
+        number = min(found, key=lambda candidate: (abs(candidate - recorded), candidate))
+        how = f"nearest of lines {', '.join(str(candidate) for candidate in found)}"
     current = lines[number - 1]
     indent = current[:len(current) - len(current.lstrip())]
     lines[number - 1] = indent + row["new"]
     path.write_text("\n".join(lines))
-    return number, None
+    return number, how, None
 
 
 def run_target(copy, target, limit, log_path):
@@ -230,10 +262,11 @@ def run_row(root, build, row, limit):
     copy = build / row["id"]
     log_path = build / f"{row['id']}.log"
     make_copy(root, copy)
-    line, stale = apply_fault(copy, row)
+    line, how, stale = apply_fault(copy, row)
     if stale:
         shutil.rmtree(copy)
         return "stale", 0.0, stale, line
+    row["how"] = how
     start = time.monotonic()
     status, seconds, timed_out = run_target(copy, row["target"], limit, log_path)
     result, evidence = classify(copy, status, timed_out, log_path)
@@ -259,7 +292,7 @@ def where(row, line):
         return row["line"]
     if str(line) == row["line"]:
         return str(line)
-    return f"{line} (recorded {row['line']})"
+    return f"{line} (recorded {row['line']}, {row.get('how') or 'moved'})"
 
 
 # =============================================================================
@@ -303,6 +336,8 @@ def main():
     if not selected:
         sys.exit("run_mutants: no row selected")
     jobs = max(1, args.jobs)
+    for row in selected:
+        row["rank"] = drawn_rank(root, table, row)
 
     # Every copy is taken from one snapshot, so edits made to the product
     # during the campaign reach neither the baselines nor the faults.
