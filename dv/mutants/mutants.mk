@@ -61,5 +61,5 @@ $(MUTANT_TOP_BUILD)/Vils_tb_top: $(TB_RTL_F) $(TB_CHECK_F) $(TB_RTL) $(TB_SOURCE
 test-top-mutant:
 	@$(MAKE) --no-print-directory $(MUTANT_TOP_BUILD)/Vils_tb_top || \
 	  { echo "FAIL build top_mutant"; echo "0 passed, 1 failed"; exit 1; }
-	@TB_TARGET=$@ bash $(TB_DIR)/ils_tb_run.sh $(MUTANT_TOP_BUILD) $(MUTANT_TOP_JOBS) \
+	@TB_TARGET=$@ TB_STOP=1 bash $(TB_DIR)/ils_tb_run.sh $(MUTANT_TOP_BUILD) $(MUTANT_TOP_JOBS) \
 	  $(MUTANT_TOP_LIMIT) $(MUTANT_TOP_TESTS)

@@ -32,6 +32,7 @@ is non-zero when any row is not killed, unless the row carries a waiver.
 """
 
 import argparse
+import collections
 import concurrent.futures
 import os
 import pathlib
@@ -64,6 +65,10 @@ KILL_EVIDENCE = re.compile(
 INNER_TIMEOUT = re.compile(r"(exit|status) 124\b")
 
 LINT_FAILURE = re.compile(r"^FAIL lint\b")
+
+# Every build of a run is compiled once, so the generated C++ gets little
+# optimization. Command-line variables reach the make that Verilator starts.
+MAKE_VARIABLES = ["BUILD=build", "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
 # =============================================================================
 # Table
@@ -173,7 +178,7 @@ def run_target(copy, target, limit, log_path):
     start = time.monotonic()
     with open(log_path, "w") as log:
         process = subprocess.Popen(
-            ["make", "--no-print-directory", "-C", str(copy), target, "BUILD=build"],
+            ["make", "--no-print-directory", "-C", str(copy), target, *MAKE_VARIABLES],
             stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
             env={**os.environ, "MAKEFLAGS": ""})
         try:
@@ -262,6 +267,12 @@ def run_row(root, build, row, limit):
     copy = build / row["id"]
     log_path = build / f"{row['id']}.log"
     make_copy(root, copy)
+
+    # The baseline's build goes in first with its times kept, so make rebuilds
+    # only the parts of the target that read the changed file.
+    built = build / "baseline" / row["target"] / "build"
+    if built.is_dir():
+        shutil.copytree(built, copy / "build", symlinks=True)
     line, how, stale = apply_fault(copy, row)
     if stale:
         shutil.rmtree(copy)
@@ -345,7 +356,11 @@ def main():
     make_copy(root, snapshot)
 
     # Rows of a target start once that target has passed without a fault.
-    passing = {target: args.no_baseline for target in sorted({row["target"] for row in selected})}
+    # The targets with the most rows start first, because their rows take
+    # longest as a whole.
+    counts = collections.Counter(row["target"] for row in selected)
+    passing = {target: args.no_baseline
+               for target in sorted(counts, key=lambda target: (-counts[target], target))}
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         pending = {}

@@ -4,7 +4,8 @@
 # =============================================================================
 # usage: ils_tb_run.sh BUILD_DIR JOBS TIMEOUT test:seed ...
 # The kernel and stream tests also need TB_PYTHON, TB_KERNEL_CASES and
-# TB_KERNEL_CHECK, and TB_TARGET labels their figures.
+# TB_KERNEL_CHECK, and TB_TARGET labels their figures. TB_STOP=1 starts no
+# further test once one has failed other than by running out of time.
 set -u
 
 build_dir=$1
@@ -25,6 +26,10 @@ run_one() {
   local extra=()
   test=${entry%%:*}
   seed=${entry##*:}
+  if [ -f "$stop_file" ]; then
+    echo "SKIP $test seed $seed: not run after an earlier failure" > "$log_dir/$test.$seed.result"
+    return
+  fi
   log="$log_dir/$test.$seed.log"
   outputs="$log_dir/$test.$seed.outputs.txt"
   check_log="$log_dir/$test.$seed.check.log"
@@ -63,22 +68,35 @@ run_one() {
     fi
   fi
   echo "$line" > "$log_dir/$test.$seed.result"
+
+  # A test stopped by timeout(1) is no failure of a check, so it stops nothing.
+  if [ "$stop_on_fail" = 1 ] && [[ $line == FAIL* ]] && [ $status -ne 124 ]; then
+    touch "$stop_file"
+  fi
 }
 export -f run_one
 export binary log_dir timeout_s python_cmd kernel_cases kernel_check target kernel_tests
+export stop_on_fail=${TB_STOP:-0} stop_file="$log_dir/stop"
 
-rm -f "$log_dir"/*.result
+rm -f "$log_dir"/*.result "$stop_file"
 printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {}
 
 passed=0
 failed=0
+skipped=0
 for entry in "$@"; do
   test=${entry%%:*}
   seed=${entry##*:}
   result="$log_dir/$test.$seed.result"
   if [ -f "$result" ]; then line=$(cat "$result"); else line="FAIL $test seed $seed: not run"; fi
   echo "$line"
-  if [[ $line == PASS* ]]; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
+  if [[ $line == PASS* ]]; then
+    passed=$((passed + 1))
+  elif [[ $line == SKIP* ]]; then
+    skipped=$((skipped + 1))
+  else
+    failed=$((failed + 1))
+  fi
 done
 
 # kernel figures and accuracy
@@ -90,5 +108,6 @@ for entry in "$@"; do
   grep -h "^$label " "$log_dir/$test.$seed.log" 2>/dev/null
   grep -h '^worst' "$log_dir/$test.$seed.check.log" 2>/dev/null | sed "s/^/$label $target: /"
 done
+[ "$skipped" -eq 0 ] || echo "$skipped not run after a failure"
 echo "$passed passed, $failed failed"
-[ "$failed" -eq 0 ]
+[ "$failed" -eq 0 ] && [ "$skipped" -eq 0 ]
