@@ -40,12 +40,14 @@ MUTANT_TOP_JOBS  ?= 2
 MUTANT_TOP_LIMIT ?= 300
 MUTANT_TOP_CXX   := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
+# A row stops at its first failing test, so the short tests that catch the
+# most rows go first.
 MUTANT_TOP_TESTS := \
-  faults:1 fault_record:1 halt_step:1 smoke:1 selfcheck:1 register_count:1 halt_abort:1 breakpoint:1 \
-  start_ignored:1 semaphore_host:1 fp_specials:1 f16_overflow:1 permute:1 lane_offset:1 \
-  nested_loops:1 modulo:1 loop_counts:1 axi_contention:1 axi_strobes:1 pmem_strobes:1 \
-  axi_decerr:1 pmem_running:1 reset_traffic:1 \
-  $(addprefix random:,1 2 3 4) random_quiet:101
+  smoke:1 fault_record:1 selfcheck:1 random:1 axi_strobes:1 faults:1 halt_step:1 \
+  register_count:1 halt_abort:1 breakpoint:1 start_ignored:1 semaphore_host:1 fp_specials:1 \
+  f16_overflow:1 permute:1 lane_offset:1 nested_loops:1 modulo:1 loop_counts:1 \
+  axi_contention:1 pmem_strobes:1 axi_decerr:1 pmem_running:1 reset_traffic:1 \
+  $(addprefix random:,2 3 4) random_quiet:101
 
 .PHONY: test-top-mutant
 
