@@ -13,12 +13,12 @@ MUTANTS_RUN := $(or $(PYTHON),python3) dv/mutants/run_mutants.py \
 
 .PHONY: mutants $(addprefix mutants-,$(MUTANTS_TARGETS))
 
-# Rows whose target fails without a fault are reported as skipped.
+# Rows whose target fails without a fault are reported as skipped, and they
+# fail the run.
 mutants:
 	$(MUTANTS_RUN)
 
-# The rows of the units with their own testbenches, which have completed a
-# run. The later rows join this list once they have too.
+# The rows of the units with their own testbenches
 MUTANTS_CI_UNITS := cmac sfu permute axi fetch issue
 
 .PHONY: mutants-units

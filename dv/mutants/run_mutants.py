@@ -13,7 +13,7 @@ Results per row:
   lint      only the lint step of the target failed (no kill)
   error     the target failed with no check, assertion or watchdog named
   stale     the old text is gone from the file
-  skipped   the target fails without a fault
+  skipped   the target fails without a fault (counted as failed)
   equivalent  the target passed and the eqy proof named in the waiver closed
 
 A waiver that starts with "eqy:" names a proof in dv/mutants/eqy/<id>.eqy
@@ -27,8 +27,9 @@ added the row), or else the one nearest the recorded line. The result line
 names the line used.
 
 The last line is "N passed, M failed", where passed counts killed rows and
-failed counts the others, stale and no-build rows included. The exit status
-is non-zero when any row is not killed, unless the row carries a waiver.
+failed counts the others, stale, skipped and no-build rows included. The
+exit status is non-zero when any row is not killed, unless the row carries a
+waiver.
 """
 
 import argparse
@@ -352,6 +353,7 @@ def main():
 
     # Every copy is taken from one snapshot, so edits made to the product
     # during the campaign reach neither the baselines nor the faults.
+    started = time.monotonic()
     snapshot = build / "snapshot"
     make_copy(root, snapshot)
 
@@ -418,8 +420,6 @@ def main():
             handle.write("\t".join([row["id"], result, row["unit"], row["kind"], row["target"],
                                     row["file"], row["line"], str(line or ""), row["operator"],
                                     f"{seconds:.0f}", evidence]) + "\n")
-            if result == "skipped":
-                continue
             if result in ("killed", "equivalent"):
                 killed += 1
             elif not row["waiver"].strip() or result not in ("survived", "timeout"):
@@ -427,6 +427,7 @@ def main():
             else:
                 print(f"{row['id']} waived: {row['waiver']}")
 
+    print(f"{len(selected)} rows in {time.monotonic() - started:.0f} s at -j {jobs}")
     print(f"{killed} passed, {failed} failed")
     return 1 if failed else 0
 
