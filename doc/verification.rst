@@ -534,16 +534,25 @@ counters, run control, the lane and the structural top. The cond and tie
 operators joined the list with the second draw, because the accumulator
 file and the structural top have no other candidate lines.
 
-5.2 Targets and results
------------------------
+5.2 Targets and runs
+--------------------
 
-``make mutants`` runs every row against its target in a copy of the tree.
-A row is killed when its target fails through a check, an assertion or the
-cycle watchdog of a testbench. A build error or a wall-clock time-out is
-never a kill. A row whose old text has moved is applied at the unique line
-that holds that text, and the row is stale when the text is gone or found
-more than once. Each target is run once without a fault first, and its rows
-are skipped when it fails.
+``make mutants`` runs every row against its target in a copy of the tree,
+and CI runs it on the whole table. A row is killed when its target fails
+through a check, an assertion or the cycle watchdog of a testbench. A build
+error or a wall-clock time-out is never a kill. Each target is run once
+without a fault first. When that run fails, the rows of the target are
+reported as skipped and fail the campaign.
+
+A row whose old text has left its recorded line is applied at the line that
+holds the text now. When the text occurs more than once, the runner takes
+the occurrence of the same rank as at the draw, which it finds in the file
+as of the commit that added the row, and otherwise the occurrence nearest
+the recorded line. The result line names the line used. A row is stale only
+when its text is gone from the file. For example, m41 was drawn on the
+clear of the fault flag on a start (line 165, the second of two equal
+lines), and it is applied to that line at its new place (line 168), not to
+the reset branch above it.
 
 The targets are listed below.
 
@@ -562,29 +571,87 @@ The targets are listed below.
                    lane and structural top
    =============== ==========================================================
 
-``test-top-mutant`` builds the small top-level testbench with ``-O1`` for
-the generated model and ``-O0`` for its slow paths, and runs 28 directed
-and random top-level tests, two at a time, with a limit of 300 s per test.
+``test-top-mutant`` builds the small top-level testbench and runs 28
+directed and random top-level tests, two at a time, with a limit of 300 s
+per test. It starts no further test once one has failed, except when that
+test ran out of time. The short tests that catch the most rows (smoke,
+fault_record, selfcheck, random seed 1, axi_strobes) run first.
 
-CI runs ``make mutants-units``, which takes the 30 rows of the units with
-their own testbenches (m01 to m30). The rows drawn later (m31 to m44) join
-CI once a run of them has completed. The only run of the whole table so far
-stopped before every row had run, because the machine was loaded far beyond
-its eight cores. In that run 21 of the 44 rows were killed and m06 and m36
-survived. Rows m02, m09, m32, m37 and m42 to m44 ran out of wall-clock time,
-which is no kill, and 14 rows did not start.
+The campaign is kept short in four ways:
 
-5.3 Survivors and waivers
+* Every build of the campaign is compiled with ``-O1`` for the fast paths of
+  the generated model and ``-O0`` for its slow paths.
+* Each copy starts from the build of its target's fault-free run, with the
+  file times kept, so make rebuilds only the parts that read the changed
+  file.
+* A top-level row stops at its first failing test.
+* The targets with the most rows start first.
+
+5.3 Results
+-----------
+
+The rows drawn second (m31 to m44) were run to completion with the runner
+at ``-j 2`` on a machine shared with other work (load average 17 to 30 on
+eight cores), against the fault-free result of ``test-top-mutant`` from the
+same campaign folder. Every one of them was killed or proved equivalent.
+The rows of the first draw (m01 to m30) were not run again with the
+shorter campaign. Their figures are those of the last completed
+``make mutants-units`` run. The results are listed below.
+
+.. table:: Planted-fault results
+
+   ============= ===== ====== ========== ====== ======================================
+   Rows          Drawn Killed Equivalent Waived Run
+   ============= ===== ====== ========== ====== ======================================
+   m01 to m30    30    28     0          2      ``make mutants-units``
+   m31 to m44    14    13     1          0      runner, ``-j 2``, rows m31 to m44
+   Whole table   44    41     1          2
+   ============= ===== ====== ========== ====== ======================================
+
+The killing test of each row of the second draw is listed below.
+
+.. table:: Second draw
+
+   ===== ============================ ======= ==================================
+   Row   Line                         Time    Killed by
+   ===== ============================ ======= ==================================
+   m31   ``ils_csr`` 332 (was 319)    570 s   fault_record (FAULT before FAULTED)
+   m32   ``ils_lsu`` 88               569 s   load-store bench (sub-bank claim)
+   m33   ``ils_vdsp`` 417 (was 405)   573 s   smoke (register write values)
+   m34   ``ils_lane`` 233             438 s   random seed 1 (accumulator values)
+   m35   ``ils_csr`` 592 (was 582)    427 s   smoke (stopped with status 1)
+   m36   ``ils_debug`` 223 (was 220)  555 s   none, proved equivalent with eqy
+   m37   ``ils_lsu`` 176              573 s   load-store bench (store mask)
+   m38   ``ils_vdsp`` 455 (was 443)   496 s   random seed 1 (host read data)
+   m39   ``ils_lane`` 136             441 s   smoke (register write values)
+   m40   ``ils_vrf`` 42               448 s   smoke (register write values)
+   m41   ``ils_debug`` 168 (was 165)  453 s   smoke (STATUS after the run)
+   m42   ``ils_vrf`` 50               432 s   smoke (register write values)
+   m43   ``ils_acc`` 39               360 s   random seed 1 (accumulator values)
+   m44   ``ils_acc`` 28               354 s   random seed 1 (accumulator values)
+   ===== ============================ ======= ==================================
+
+The time of a top-level row is nearly all the build of the small testbench,
+because the first or second test fails within seconds. The 14 rows took
+3,371 s at ``-j 2`` on the loaded machine, after a fault-free run of
+``test-top-mutant`` of 600 s. The two load-store rows rebuilt all five
+host-access benches, because no fault-free build of ``test-axi`` was in the
+folder to start from. A run of the whole table with ``make mutants`` has
+not been timed end to end, so the aim of 15 minutes at ``-j 8`` on a quiet
+machine is neither met nor missed by a measurement.
+
+5.4 Survivors and waivers
 -------------------------
 
 A survivor gets a new test that kills it, or an equivalence proof with eqy.
 At most two rows carry a waiver. A waiver that starts with ``eqy:`` names a
-proof, which is run on every survivor of that row, and only a closed proof
-accepts the row. Such rows do not count against the two waivers.
+proof, which the runner runs on every survivor of that row, and only a
+closed proof accepts the row. Such rows do not count against the two
+waivers.
 
-The survivors are listed below.
+The rows that are not killed are listed below.
 
-.. table:: Survivors
+.. table:: Rows not killed
 
    ===== ===================================================================
    Row   Outcome
@@ -592,16 +659,13 @@ The survivors are listed below.
    m02   Waived. The parked loop setup is read only while fetch waits for a
          register count, and every path that sets the wait flag parks a
          setup, so its reset value is never read. The eqy proof with PDR
-         on the fetch unit has not closed yet.
+         on the fetch unit has not closed.
    m06   Waived. The f32 stage-2 register of a reduction node also loads in
          idle and f16 cycles, but the next stage reads it only after a valid
          f32 operation has reloaded it. The eqy proof on the permute unit
          did not close before it was stopped.
-   m31   Killed by the fault_record test, which polls FAULT and STATUS while
-         the core drains after an illegal bundle. The fault must not be
-         recorded before the core enters FAULTED. The run of this test
-         without a fault had not finished when this section was written.
-   m36   Proved equivalent with eqy and PDR on run control. The state
-         register never holds the unused encoding 7, so the default item is
-         unreachable. A changed reachable item fails the same proof.
+   m36   Proved equivalent with eqy and PDR on run control, through the
+         runner. The state register never holds the unused encoding 7, so
+         the default item is unreachable. A changed reachable item (DONE
+         read as IDLE) fails the same proof.
    ===== ===================================================================

@@ -73,7 +73,7 @@ make pnr            # layout unit by unit (UNIT=<unit> for one)
 ```
 
 The CI test command is `bash .ci/run`, which installs the Python packages
-and runs lint, elab, `test COVERAGE=1`, coverage, formal and mutants-units.
+and runs lint, elab, `test COVERAGE=1`, coverage, formal and mutants.
 The verification document (`doc/verification.rst`) describes the tests, the
 test plan, the proofs and the planted faults.
 
@@ -103,7 +103,8 @@ the testbench host loads inputs and drains results through AXI4.
 | AXI4 beat waiting at most 16 cycles for its sub-bank | proved, unbounded (abc pdr) | proved | `formal-axi-arb_grant` |
 | AXI4 slave write beats written once before BRESP | bounded proof, 10 cycles from reset | proved | `formal-axi-slave_write` |
 | AXI4 slave read data and responses in request order | bounded proof, 12 cycles from reset | proved | `formal-axi-slave_read` |
-| Planted faults of the units with their own testbenches | 28 of 30 killed, m02 and m06 waived | every row killed or proved equivalent, two waivers at most | `mutants-units` |
+| Planted faults, rows m01 to m30 | 28 of 30 killed, m02 and m06 waived | every row killed or proved equivalent, two waivers at most | `mutants-units` |
+| Planted faults, rows m31 to m44 | 13 of 14 killed, m36 proved equivalent with eqy | every row killed or proved equivalent, two waivers at most | `mutants` (rows m31 to m44) |
 
 The batch kernel (test `kernel`) runs one matrix per lane per loop pass with
 no overlap and stays as a reference at 15.14 (large) and 60.72 (small)
@@ -131,15 +132,12 @@ Each line is a failing test, a missed target or a feature not yet built.
   sub-bank wait counters in `ils_bank_arb`, which the grant bound proof
   shows is never taken and which is still to be removed, and one pending
   write-completion case in `ils_axi_slave`.
-- Planted faults: rows m31 to m44 (load-store datapath, register file,
-  accumulators, register block, debug, lane and top) are drawn and
-  committed, but no run of them has completed, so CI runs only the 30 rows
-  of the units with their own testbenches (`make mutants-units`). In the one
-  partial run of the whole table 21 of 44 rows were killed. The old text of
-  m41 now occurs twice in its file, so the runner reports that row stale.
-  The waivers of m02 and m06 rest on argument, because their eqy proofs did
-  not close. m36 was proved equivalent with eqy, but not yet through the
-  runner.
+- Planted faults: `make mutants` runs the whole table in CI, but its wall
+  time has not been measured end to end, so the aim of 15 minutes at `-j 8`
+  is not yet shown.
+  Rows m31 to m44 were run at `-j 2` on a loaded machine and rows m01 to m30
+  were not run again with the shorter campaign. The waivers of m02 and m06
+  rest on argument, because their eqy proofs did not close.
 - Formal: the two AXI4 slave proofs are bounded at 10 and 12 cycles from
   reset, because abc pdr did not close them in 15 minutes, so they cover
   short bursts only. The issue interlock proof takes about six minutes
