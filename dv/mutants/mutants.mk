@@ -13,12 +13,12 @@ MUTANTS_RUN := $(or $(PYTHON),python3) dv/mutants/run_mutants.py \
 
 .PHONY: mutants $(addprefix mutants-,$(MUTANTS_TARGETS))
 
-# Rows whose target fails without a fault are reported as skipped.
+# Rows whose target fails without a fault are reported as skipped, and they
+# fail the run.
 mutants:
 	$(MUTANTS_RUN)
 
-# The rows of the units with their own testbenches, which have completed a
-# run. The later rows join this list once they have too.
+# The rows of the units with their own testbenches
 MUTANTS_CI_UNITS := cmac sfu permute axi fetch issue
 
 .PHONY: mutants-units
@@ -40,12 +40,14 @@ MUTANT_TOP_JOBS  ?= 2
 MUTANT_TOP_LIMIT ?= 300
 MUTANT_TOP_CXX   := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
+# A row stops at its first failing test, so the short tests that catch the
+# most rows go first.
 MUTANT_TOP_TESTS := \
-  faults:1 fault_record:1 halt_step:1 smoke:1 selfcheck:1 register_count:1 halt_abort:1 breakpoint:1 \
-  start_ignored:1 semaphore_host:1 fp_specials:1 f16_overflow:1 permute:1 lane_offset:1 \
-  nested_loops:1 modulo:1 loop_counts:1 axi_contention:1 axi_strobes:1 pmem_strobes:1 \
-  axi_decerr:1 pmem_running:1 reset_traffic:1 \
-  $(addprefix random:,1 2 3 4) random_quiet:101
+  smoke:1 fault_record:1 selfcheck:1 random:1 axi_strobes:1 faults:1 halt_step:1 \
+  register_count:1 halt_abort:1 breakpoint:1 start_ignored:1 semaphore_host:1 fp_specials:1 \
+  f16_overflow:1 permute:1 lane_offset:1 nested_loops:1 modulo:1 loop_counts:1 \
+  axi_contention:1 pmem_strobes:1 axi_decerr:1 pmem_running:1 reset_traffic:1 \
+  $(addprefix random:,2 3 4) random_quiet:101
 
 .PHONY: test-top-mutant
 
@@ -61,5 +63,5 @@ $(MUTANT_TOP_BUILD)/Vils_tb_top: $(TB_RTL_F) $(TB_CHECK_F) $(TB_RTL) $(TB_SOURCE
 test-top-mutant:
 	@$(MAKE) --no-print-directory $(MUTANT_TOP_BUILD)/Vils_tb_top || \
 	  { echo "FAIL build top_mutant"; echo "0 passed, 1 failed"; exit 1; }
-	@TB_TARGET=$@ bash $(TB_DIR)/ils_tb_run.sh $(MUTANT_TOP_BUILD) $(MUTANT_TOP_JOBS) \
+	@TB_TARGET=$@ TB_STOP=1 bash $(TB_DIR)/ils_tb_run.sh $(MUTANT_TOP_BUILD) $(MUTANT_TOP_JOBS) \
 	  $(MUTANT_TOP_LIMIT) $(MUTANT_TOP_TESTS)
