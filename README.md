@@ -114,11 +114,49 @@ cycles per inversion. With a slow host (test `stream` seed 2, small build)
 the semaphores hold the core back to 16.41 cycles per inversion, so the
 figures above assume a host that keeps up.
 
-Layout has been run on one unit so far. `make pnr UNIT=debug` routed
-`ils_debug` (340 cells) with no unrouted net and no router violation, and
-its worst slack was +752.8 ps setup and +20.6 ps hold at WC and +888.9 ps
-setup and +23.0 ps hold at BC, against the 2.5 ns clock. The other units
-are listed under known issues.
+### Synthesis
+
+`make synth-timing` synthesizes the large build with the flow, keeping the
+lane hierarchy with one lane module shared by the 16 lane instances, and
+times the netlist at the slow corner before placement against the 2.5 ns
+clock. The whole core has 3,741,029 cells and meets the clock, with a worst
+setup slack of +262.7 ps and no negative slack. The run took 70 minutes of
+synthesis and 9 minutes of timing. It was made on the RTL before the
+sub-bank wait counters were narrowed to four bits and the unreachable
+write-completion counter of the AXI4 slave was removed, which both shrink
+logic off the worst paths. The table below gives the cells of each unit
+(the lane units for one lane, so the core holds 16 of each) and its worst
+path.
+
+| Unit | Cells | Worst setup slack | Logic levels | Worst path |
+|------|-------|-------------------|--------------|------------|
+| Complex MAC FMAs (24 per lane) | 138,324 | +509.9 ps | 38 | operand control to the FMA partial product |
+| Complex MAC control | 7,504 | +1,747.3 ps | 15 | slot 1 write-back to the MAC operand |
+| Special-function unit | 33,089 | +962.8 ps | 36 | slot 1 write-back to the Newton step |
+| Vector register file | 29,147 | +1,923.3 ps | 10 | write-back to the register array |
+| Load-store datapath and data memory | 3,782 | +1,804.2 ps | 16 | write-back to the load-store address stage |
+| Lane glue | 7,255 | +2,078.1 ps | 7 | compute valid to the slot 1 write-back |
+| Decode and issue | 28,768 | +262.7 ps | 46 | head bundle through the zero-count flag into the address registers |
+| Fetch and program memory | 10,225 | +1,068.5 ps | 28 | program memory output to the fetch program counter |
+| Permute and reduction | 152,248 | +1,383.1 ps | 23 | adder tree alignment to the sum stage |
+| AXI4 slave | 29,175 | +1,321.7 ps | 28 | read beat builder to the write address queue |
+| Sub-bank arbiter | 4,878 | +1,837.6 ps | 13 | write beat sub-bank to the lane write mask |
+| Register block | 9,889 | +419.8 ps | 44 | issue valid to the semaphore update |
+| Top level | 230 | +2,370.8 ps | 1 | reset synchronizer |
+
+### Layout
+
+`make pnr` lays the core out unit by unit (the list and sizes are in the
+layout makefile), each unit with 30 % of the cycle assumed outside it on
+every port. The units below have been laid out, each with every net
+routed, no router violation and the worst slack shown at the slow (WC) and
+fast (BC) corners.
+
+| Unit | Cells after layout | WC setup | WC hold | BC setup | BC hold | Make target |
+|------|-------|----------|---------|----------|---------|-------------|
+| `ils_debug` | 340 | +752.8 ps | +20.6 ps | +888.9 ps | +23.0 ps | `pnr UNIT=debug` |
+| `ils_acc` | 1,879 | +503.8 ps | +52.4 ps | +738.0 ps | +37.7 ps | `pnr UNIT=acc` |
+| `ils_lsu` | 2,252 | +1,093.1 ps | +13.0 ps | +1,447.2 ps | +17.2 ps | `pnr UNIT=lsu` |
 
 ## Known issues
 
