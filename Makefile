@@ -80,6 +80,7 @@ include $(wildcard dv/tb/kernel.mk)
 include $(wildcard dv/tb/stream.mk)
 include $(wildcard dv/mutants/mutants.mk)
 include syn/synth.mk
+include dv/gates/gates.mk
 include syn/pnr.mk
 include $(wildcard dv/formal/*/formal.mk)
 include $(wildcard dv/coverage/coverage.mk)
