@@ -28,6 +28,7 @@ help:
 	@echo "make lint   Verilator -Wall and slang on each build"
 	@echo "make elab   Yosys elaboration checks on each build"
 	@echo "make test   unit and top-level tests"
+	@echo "make test-gates  gate-level test of the small build, not in CI"
 
 # =============================================================================
 # Lint

@@ -605,3 +605,110 @@ The survivors are listed below.
          register never holds the unused encoding 7, so the default item is
          unreachable. A changed reachable item fails the same proof.
    ===== ===================================================================
+
+6 Gate-level simulation
+=======================
+
+6.1 Netlist
+-----------
+
+``make test-gates`` synthesizes the small build with Yosys and runs one
+top-level test on the gate netlist in Icarus Verilog. The RTL is read with
+the slang front end and ``SYNTHESIS`` defined, as for elaboration, and
+mapped with the generic ``synth -flatten`` script to Yosys's internal cell
+library. No technology library is used. The data memory wrappers of the
+small build are behavioural and become flops. Program memory uses the
+``fakeram_256x128`` macro in both builds, so its eight instances stay black
+boxes read from their Liberty files. The netlist is written to
+``gates/ils_vdsp_small.v`` in the build folder, and ``make synth-gates``
+runs this step alone.
+
+The testbench replaces the macro with its own model. The model writes
+without touching the read data, holds the read data while idle and
+corrupts the whole array on an unknown control input. The model that comes
+with the platform cannot be used, because it ORs write data into the old
+word and drives unknown read data while idle.
+
+6.2 Testbench
+-------------
+
+The testbench is plain SystemVerilog that Icarus accepts, and it is compiled
+with Yosys's ``simcells.v`` and ``simlib.v``. No flop or memory of the
+netlist or the macro model has an initial value, so simulation starts with
+every state bit unknown. ``rst_n`` is held low for 10 cycles. From its
+release to the end of the test the outputs below are sampled at every
+falling clock edge, and an unknown or floating bit fails the test.
+
+.. table:: Control outputs checked for unknown values
+
+   ============================================================== ==================
+   Outputs                                                        Checked
+   ============================================================== ==================
+   ``s_axi_awready wready bvalid bresp arready rvalid rresp``     every cycle
+   ``s_axil_awready wready bvalid bresp arready rvalid rresp``    every cycle
+   ``irq``                                                        every cycle
+   ``s_axi_bid``                                                  while ``bvalid``
+   ``s_axi_rid rlast``                                            while ``rvalid``
+   ============================================================== ==================
+
+The test reads ID, CONFIG and STATUS, writes the program to program memory
+and the input image to data memory in INCR bursts of 16 beats, enables both
+interrupts and writes START. The last program burst is filled with zero
+bundles. After the done interrupt it checks STATUS, FAULT, IRQ_STATUS, the
+BUNDLES counter after a SNAPSHOT, the sticky flags of each lane and the four
+semaphores. It then reads the data image back through AXI4, compares every
+beat with the expected image and clears IRQ_STATUS. A response other than
+OKAY, an unexpected ID or last flag, a mismatch, 20,000 cycles without the
+interrupt or 200,000 cycles in all fail the test.
+
+6.3 Case
+--------
+
+The case is one program from the constrained-random generator (seed 3, 40
+body items) for 4 lanes and 256 words per lane. It runs on the reference
+model, and the generator harness ``ils_gates_case.sv`` writes the files
+below. The harness refuses a program that faults or issues no loop, load,
+store, operation in either compute slot or special-function operation. This
+program has 130 bundles and issues 156 of them, among them 5 loop setups,
+14 loads, 17 stores, 64 operations in each compute slot and 24
+special-function operations.
+
+.. table:: Case files
+
+   ====================== =================================================================
+   File                   Contents
+   ====================== =================================================================
+   ``gates_program.hex``  One bundle per line from address 0
+   ``gates_input.hex``    Data memory image as AXI4 beats from address 0, 384 beats
+   ``gates_expected.hex`` Data memory image after the run, same layout
+   ``gates_status.hex``   STATUS, BUNDLES, the FLAGS of lanes 0 to 3 and SEM 0 to 3
+   ====================== =================================================================
+
+``make gates-cases`` rewrites the files in ``dv/tests/cases``. Before each
+run ``make test-gates`` generates them again in the build folder, and it
+fails when they differ from the committed files.
+
+6.4 Results
+-----------
+
+Synthesis is the long step. It runs as one Yosys process and should be
+started detached. The measurements of the first run are given below. The
+machine carried a load average of 20 to 30 on its eight cores during the
+run.
+
+.. table:: First synthesis run of the small build
+
+   ============================================ ====================
+   Quantity                                     Value
+   ============================================ ====================
+   Cells after technology mapping, before ABC   1,010,498
+   Time to the start of ABC                     46 min
+   Peak resident memory up to ABC               3.2 GB
+   ============================================ ====================
+
+ABC had run for more than 25 minutes when this section was written, so the
+final cell count, the total synthesis time, the Icarus compile and run
+times and the verdict of the gate-level test are not yet known. The
+program memory macros are not part of the cell count. ``make test-gates``
+prints each of these figures when it completes. The target is not part of
+CI.
