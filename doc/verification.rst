@@ -701,14 +701,16 @@ run.
    ============================================ ====================
    Quantity                                     Value
    ============================================ ====================
-   Cells after technology mapping, before ABC   1,010,498
-   Time to the start of ABC                     46 min
-   Peak resident memory up to ABC               3.2 GB
+   Cells, without the program memory macros     984,815
+   Flops among them                             129,859
+   Netlist size                                 109 MB
+   Wall time                                    1 h 17 min
+   ABC share of the wall time                   20 min
+   Peak resident memory                         3.8 GB
    ============================================ ====================
 
-ABC had run for more than 25 minutes when this section was written, so the
-final cell count, the total synthesis time, the Icarus compile and run
-times and the verdict of the gate-level test are not yet known. The
-program memory macros are not part of the cell count. ``make test-gates``
-prints each of these figures when it completes. The target is not part of
-CI.
+Most flops hold data memory, which takes 65,536 bits in the small build.
+The Icarus compile of this netlist alone held more than 3 GB. The Icarus
+compile and run times and the verdict of the gate-level test were not yet
+known when this section was written, and ``make test-gates`` prints each of
+them when it completes. The target is not part of CI.
