@@ -710,7 +710,8 @@ run.
    ============================================ ====================
 
 Most flops hold data memory, which takes 65,536 bits in the small build.
-The Icarus compile of this netlist alone held more than 3 GB. The Icarus
-compile and run times and the verdict of the gate-level test were not yet
-known when this section was written, and ``make test-gates`` prints each of
-them when it completes. The target is not part of CI.
+The first Icarus compile of this netlist had run for 22 minutes and held
+3.8 GB without finishing when this section was written. The run time and
+the verdict of the gate-level test are therefore not known yet, and
+``make test-gates`` prints both when it completes. The target is not part
+of CI.
