@@ -28,6 +28,7 @@ help:
 	@echo "make lint   Verilator -Wall and slang on each build"
 	@echo "make elab   Yosys elaboration checks on each build"
 	@echo "make test   unit and top-level tests"
+	@echo "make test-gates  gate-level test of the small build, not in CI"
 
 # =============================================================================
 # Lint
@@ -80,6 +81,7 @@ include $(wildcard dv/tb/kernel.mk)
 include $(wildcard dv/tb/stream.mk)
 include $(wildcard dv/mutants/mutants.mk)
 include syn/synth.mk
+include dv/gates/gates.mk
 include syn/pnr.mk
 include $(wildcard dv/formal/*/formal.mk)
 include $(wildcard dv/coverage/coverage.mk)
