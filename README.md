@@ -158,6 +158,7 @@ fast (BC) corners.
 | `ils_acc` | 1,879 | +503.8 ps | +52.4 ps | +738.0 ps | +37.7 ps | `pnr UNIT=acc` |
 | `ils_lsu` | 2,252 | +1,093.1 ps | +13.0 ps | +1,447.2 ps | +17.2 ps | `pnr UNIT=lsu` |
 | `ils_dmem` (eight 256 x 32 macros) | 2,717 | +1,027.5 ps | +25.9 ps | +1,365.2 ps | +15.0 ps | `pnr UNIT=dmem` |
+| `ils_fma` (one binary32 FMA of a MAC slot) | 9,489 | +39.3 ps | +14.3 ps | +952.4 ps | +16.5 ps | `pnr UNIT=fma` |
 
 ## Known issues
 
