@@ -62,9 +62,12 @@ module ils_axi_slave_checker
   input logic                               arb_slave_rd_ready,
   input logic                               arb_slave_rd_valid,
 
+  input logic [LANES-1:0][VDATA_W-1:0] arb_slave_rd_data,
+
   // program memory
   input logic debug_host_pmem_en,
   input logic slave_pmem_req,
+  input logic slave_pmem_we,
   input logic pmem_read_d,
 
   // queues: write address, write data, read address, write response,
@@ -73,6 +76,19 @@ module ils_axi_slave_checker
   input logic [FIFOS-1:0] fifo_in_ready,
   input logic [FIFOS-1:0] fifo_out_valid,
   input logic [FIFOS-1:0] fifo_out_ready,
+
+  // beat builders, read address queue head and flight entries
+  input logic                                wr_burst_active,
+  input logic                                wr_beat_valid,
+  input logic                                wr_beat_last,
+  input logic                                rd_burst_active,
+  input logic                                rd_beat_last,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input axi_cmd_t                            ar_fifo_cmd,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input axi_target_e                         rd_flight_entry_target,
+  input logic                                wr_flight_head_last,
+  input logic                                rd_flight_head_last,
 
   // completion order and credits
   input logic                                wr_flight_head_dmem,
@@ -103,6 +119,77 @@ module ils_axi_slave_checker
   // queues whose producer holds a credit and must never find them full
   localparam logic [FIFOS-1:0] FIFO_CREDITED = FIFOS'(
     (1 << FIFO_B) | (1 << FIFO_R) | (1 << FIFO_WR_FLIGHT) | (1 << FIFO_RD_FLIGHT));
+
+  // ===========================================================================
+  // Memory map and burst arithmetic
+  // ===========================================================================
+
+  localparam int unsigned BUS_BYTES = AXI_DATA_W / 8;
+  localparam int unsigned BUS_OFS_W = $clog2(BUS_BYTES);
+  localparam int unsigned BEAT_LANES = AXI_DATA_W / VDATA_W;
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned WORD_BYTE_W = 3;
+  localparam int unsigned PAGE_W = 12;
+  localparam int unsigned LEDGER_DEPTH = 8;
+  localparam logic [AXI_ADDR_W-1:0] DMEM_BYTES = AXI_ADDR_W'(LANES * DMEM_WORDS * VDATA_W / 8);
+
+  typedef enum logic [1:0] {
+    REGION_DMEM   = 2'd0,
+    REGION_PMEM   = 2'd1,
+    REGION_DECERR = 2'd2
+  } region_e;
+
+  function automatic region_e region_of(logic [AXI_ADDR_W-1:0] addr);
+    if (addr < DMEM_BYTES) begin
+      return REGION_DMEM;
+    end else if ((addr >= PMEM_BASE) && (addr < PMEM_LIMIT)) begin
+      return REGION_PMEM;
+    end
+    return REGION_DECERR;
+  endfunction
+
+  // The address helpers each read only some bits of the address
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // Byte bits [2:0], then the lane, then the word, whose low bits pick the
+  // sub-bank and the rest the row
+  function automatic logic [LANE_W-1:0] lane_base(logic [AXI_ADDR_W-1:0] addr);
+    return addr[WORD_BYTE_W+:LANE_W] & ~LANE_W'(BEAT_LANES - 1);
+  endfunction
+
+  function automatic logic [SUB_BANK_W-1:0] sub_of(logic [AXI_ADDR_W-1:0] addr);
+    return addr[WORD_BYTE_W+LANE_W+:SUB_BANK_W];
+  endfunction
+
+  function automatic logic [ROW_W-1:0] row_of(logic [AXI_ADDR_W-1:0] addr);
+    return addr[WORD_BYTE_W+LANE_W+SUB_BANK_W+:ROW_W];
+  endfunction
+
+  // No reserved type, no wider than the bus, WRAP aligned with 2, 4, 8 or 16
+  // beats, FIXED up to 16 beats, INCR within 4 KiB
+  function automatic logic burst_legal(logic [AXI_ADDR_W-1:0] addr, logic [7:0] len,
+                                       logic [2:0] size, logic [1:0] burst);
+    logic [PAGE_W:0] aligned;
+    logic [PAGE_W:0] span;
+    logic [PAGE_W:0] size_mask;
+
+    size_mask = (PAGE_W + 1)'((1 << size) - 1);
+    aligned   = {1'b0, addr[PAGE_W-1:0]} & ~size_mask;
+    span      = (PAGE_W + 1)'((int'(len) + 1) << size);
+    if (size > 3'(BUS_OFS_W)) begin
+      return 1'b0;
+    end
+    case (burst)
+      BURST_FIXED: return len < 8'd16;
+      BURST_INCR:  return (aligned + span) <= (PAGE_W + 1)'(1 << PAGE_W);
+      BURST_WRAP:
+      return ((len == 8'd1) || (len == 8'd3) || (len == 8'd7) || (len == 8'd15))
+             && (({1'b0, addr[PAGE_W-1:0]} & size_mask) == '0);
+      default:     return 1'b0;
+    endcase
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // History
@@ -160,9 +247,9 @@ module ils_axi_slave_checker
   // flops no edge, so the simulator resets them only at the first clock.
   a_reset_quiet :
   assert property (@(posedge clk)
-    ##1 (!rst_n |-> !fifo_in_ready[FIFO_AW] && !fifo_in_ready[FIFO_W] && !fifo_in_ready[FIFO_AR]
-                    && !s_axi_bvalid && !s_axi_rvalid
-                    && !slave_arb_wr_valid && !slave_arb_rd_valid && !slave_pmem_req))
+    ##1 !rst_n |-> !fifo_in_ready[FIFO_AW] && !fifo_in_ready[FIFO_W] && !fifo_in_ready[FIFO_AR]
+                   && !s_axi_bvalid && !s_axi_rvalid
+                   && !slave_arb_wr_valid && !slave_arb_rd_valid && !slave_pmem_req)
   else $error("ready or valid high in reset");
 
   // ===========================================================================
@@ -336,9 +423,57 @@ module ils_axi_slave_checker
   localparam int unsigned ORDER_PTR_W = $clog2(ORDER_DEPTH);
 
   typedef struct packed {
-    logic [AXI_ID_W-1:0] id;
-    logic [7:0]          len;
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [7:0]            len;
+    logic [2:0]            size;
+    logic [1:0]            burst;
   } order_entry_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // Address of beat n of a burst
+  function automatic logic [AXI_ADDR_W-1:0] beat_address(order_entry_t value, logic [7:0] beat);
+    logic [PAGE_W:0] step;
+    logic [PAGE_W:0] size_mask;
+    logic [PAGE_W:0] total_mask;
+    logic [PAGE_W:0] start;
+    logic [PAGE_W:0] boundary;
+    logic [PAGE_W-1:0] page_addr;
+
+    start      = {1'b0, value.addr[PAGE_W-1:0]};
+    size_mask  = (PAGE_W + 1)'((1 << value.size) - 1);
+    step       = (PAGE_W + 1)'(int'(beat) << value.size);
+    total_mask = (PAGE_W + 1)'(((int'(value.len) + 1) << value.size) - 1);
+    boundary   = start & ~total_mask;
+    case (value.burst)
+      BURST_FIXED: page_addr = value.addr[PAGE_W-1:0];
+      BURST_WRAP:  page_addr = PAGE_W'(boundary + ((start - boundary + step) & total_mask));
+      default: begin
+        page_addr = (beat == 8'd0) ? value.addr[PAGE_W-1:0] : PAGE_W'((start & ~size_mask) + step);
+      end
+    endcase
+    return {value.addr[AXI_ADDR_W-1:PAGE_W], page_addr};
+  endfunction
+
+  // Byte lanes of the bus that a beat at addr carries
+  function automatic logic [BUS_BYTES-1:0] active_lanes(logic [AXI_ADDR_W-1:0] addr,
+                                                        logic [2:0] size);
+    logic [BUS_OFS_W-1:0] lower;
+    logic [BUS_OFS_W-1:0] upper;
+    logic [BUS_OFS_W-1:0] size_mask;
+    logic [BUS_BYTES-1:0] lanes;
+
+    size_mask = BUS_OFS_W'((1 << size) - 1);
+    lower     = addr[BUS_OFS_W-1:0];
+    upper     = (addr[BUS_OFS_W-1:0] & ~size_mask) | size_mask;
+    for (int byte_lane = 0; byte_lane < BUS_BYTES; byte_lane++) begin
+      lanes[byte_lane] = (byte_lane >= int'(lower)) && (byte_lane <= int'(upper));
+    end
+    return lanes;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   order_entry_t [ORDER_DEPTH-1:0] write_order_q;
   order_entry_t [ORDER_DEPTH-1:0] read_order_q;
@@ -380,14 +515,26 @@ module ils_axi_slave_checker
       read_beat_q   <= '0;
     end else begin
       if (aw_take) begin
-        write_order_q[write_tail_q] <= '{id: s_axi_awid, len: s_axi_awlen};
+        write_order_q[write_tail_q] <= '{
+          id: s_axi_awid,
+          addr: s_axi_awaddr,
+          len: s_axi_awlen,
+          size: s_axi_awsize,
+          burst: s_axi_awburst
+        };
         write_tail_q                <= write_tail_q + 1'b1;
       end
       if (b_take) begin
         write_head_q <= write_head_q + 1'b1;
       end
       if (ar_take) begin
-        read_order_q[read_tail_q] <= '{id: s_axi_arid, len: s_axi_arlen};
+        read_order_q[read_tail_q] <= '{
+          id: s_axi_arid,
+          addr: s_axi_araddr,
+          len: s_axi_arlen,
+          size: s_axi_arsize,
+          burst: s_axi_arburst
+        };
         read_tail_q               <= read_tail_q + 1'b1;
       end
       if (r_take) begin
@@ -430,8 +577,15 @@ module ils_axi_slave_checker
 
   a_order_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (write_open_q < ORDER_DEPTH) && (read_open_q < ORDER_DEPTH))
+    (write_open_q < ORDER_DEPTH) && (read_open_q < ORDER_DEPTH) && (data_bursts_q < ORDER_DEPTH))
   else $error("more bursts open than the order record holds");
+
+  // Write data may lead its address or trail it, by a bounded number of bursts
+  a_ledger_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (write_open_q <= data_bursts_q + LEDGER_DEPTH) && (data_bursts_q <= write_open_q + LEDGER_DEPTH))
+  else $error("write address and data channels %0d and %0d bursts apart", write_open_q,
+              data_bursts_q);
 
   // ===========================================================================
   // Credits
@@ -452,6 +606,436 @@ module ils_axi_slave_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     dmem_write_retire |-> (dones_q != 0) || arb_slave_wr_done)
   else $error("data memory write retired before it was done");
+
+  // ===========================================================================
+  // Reset state
+  // ===========================================================================
+
+  a_reset_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !started_q |-> !wr_burst_active && !wr_beat_valid && !rd_burst_active && !rd_beat_valid
+                   && !arb_slave_rd_valid && !slave_pmem_req && !pmem_read_d
+                   && (write_open_q == 0) && (read_open_q == 0))
+  else $error("slave not idle in the first cycle after reset");
+
+  // ===========================================================================
+  // Open bursts and open tails
+  // ===========================================================================
+  // Every open burst sits, oldest first, in exactly one place: its address in
+  // the address queue, its beats in the sequencer, or its last beat at the
+  // head, in flight, or in the response or read data queue.
+
+  int unsigned write_last_flight_q;
+  int unsigned read_last_flight_q;
+  int unsigned read_last_buffer_q;
+  logic        write_taken_last_q;
+  logic        read_taken_last_q;
+  int unsigned write_bursts;
+  int unsigned read_bursts;
+  logic        write_tail_last;
+  logic        read_tail_last;
+  logic        wr_take;
+  logic        rd_take;
+  logic        wr_flight_pop;
+  logic        rd_flight_pop;
+
+  always_comb begin
+    wr_take         = fifo_in_valid[FIFO_WR_FLIGHT];
+    rd_take         = fifo_in_valid[FIFO_RD_FLIGHT];
+    wr_flight_pop   = fifo_out_valid[FIFO_WR_FLIGHT] && fifo_out_ready[FIFO_WR_FLIGHT];
+    rd_flight_pop   = fifo_out_valid[FIFO_RD_FLIGHT] && fifo_out_ready[FIFO_RD_FLIGHT];
+    write_bursts    = write_last_flight_q + ((wr_beat_valid && wr_beat_last) ? 1 : 0)
+                      + (wr_burst_active ? 1 : 0) + fifo_count_q[FIFO_B] + fifo_count_q[FIFO_AW];
+    read_bursts     = read_last_buffer_q + read_last_flight_q
+                      + ((rd_beat_valid && rd_beat_last) ? 1 : 0) + (rd_burst_active ? 1 : 0)
+                      + fifo_count_q[FIFO_AR];
+    write_tail_last = wr_beat_valid ? wr_beat_last : write_taken_last_q;
+    read_tail_last  = rd_beat_valid ? rd_beat_last : read_taken_last_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_last_flight_q <= 0;
+      read_last_flight_q  <= 0;
+      read_last_buffer_q  <= 0;
+      write_taken_last_q  <= 1'b1;
+      read_taken_last_q   <= 1'b1;
+    end else begin
+      write_last_flight_q <= write_last_flight_q + ((wr_take && wr_beat_last) ? 1 : 0)
+                             - ((wr_flight_pop && wr_flight_head_last) ? 1 : 0);
+      read_last_flight_q  <= read_last_flight_q + ((rd_take && rd_beat_last) ? 1 : 0)
+                             - ((rd_flight_pop && rd_flight_head_last) ? 1 : 0);
+      read_last_buffer_q  <= read_last_buffer_q + ((rd_flight_pop && rd_flight_head_last) ? 1 : 0)
+                             - ((r_take && s_axi_rlast) ? 1 : 0);
+      if (wr_take) begin
+        write_taken_last_q <= wr_beat_last;
+      end
+      if (rd_take) begin
+        read_taken_last_q <= rd_beat_last;
+      end
+    end
+  end
+
+  a_write_open_bursts :
+  assert property (@(posedge clk) disable iff (!rst_n) write_bursts == write_open_q)
+  else $error("%0d write bursts held in the slave, %0d open", write_bursts, write_open_q);
+
+  a_read_open_bursts :
+  assert property (@(posedge clk) disable iff (!rst_n) read_bursts == read_open_q)
+  else $error("%0d read bursts held in the slave, %0d open", read_bursts, read_open_q);
+
+  a_write_open_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) !write_tail_last |-> wr_burst_active)
+  else $error("write burst left unfinished by its sequencer");
+
+  a_read_open_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) !read_tail_last |-> rd_burst_active)
+  else $error("read burst left unfinished by its sequencer");
+
+  // ===========================================================================
+  // Read flight order
+  // ===========================================================================
+  // At most two reads are in flight, one per memory stage, and the older of
+  // two is at its data stage.
+
+  int unsigned read_flight_dmem_q;
+  int unsigned read_flight_pmem_q;
+  axi_target_e read_flight_tail_q;
+  logic        read_dmem_m_q;
+  logic        read_pmem_m;
+  logic        read_flight_order_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_flight_dmem_q <= 0;
+      read_flight_pmem_q <= 0;
+      read_flight_tail_q <= TARGET_NONE;
+      read_dmem_m_q      <= 1'b0;
+    end else begin
+      read_flight_dmem_q <= read_flight_dmem_q
+                            + ((rd_take && (rd_flight_entry_target == TARGET_DMEM)) ? 1 : 0)
+                            - ((rd_flight_pop && (rd_flight_head_target == TARGET_DMEM)) ? 1 : 0);
+      read_flight_pmem_q <= read_flight_pmem_q
+                            + ((rd_take && (rd_flight_entry_target == TARGET_PMEM)) ? 1 : 0)
+                            - ((rd_flight_pop && (rd_flight_head_target == TARGET_PMEM)) ? 1 : 0);
+      if (rd_take) begin
+        read_flight_tail_q <= rd_flight_entry_target;
+      end
+      read_dmem_m_q <= slave_arb_rd_valid && arb_slave_rd_ready;
+    end
+  end
+
+  always_comb begin
+    read_pmem_m = slave_pmem_req && !slave_pmem_we;
+    read_flight_order_ok = (fifo_count_q[FIFO_RD_FLIGHT] <= 2)
+      && (read_flight_dmem_q == (read_dmem_m_q ? 1 : 0) + (arb_slave_rd_valid ? 1 : 0))
+      && (read_flight_pmem_q == (read_pmem_m ? 1 : 0) + (pmem_read_d ? 1 : 0));
+    if (fifo_count_q[FIFO_RD_FLIGHT] == 2) begin
+      read_flight_order_ok &= ((rd_flight_head_target == TARGET_DMEM) == arb_slave_rd_valid)
+        && ((rd_flight_head_target == TARGET_PMEM) == pmem_read_d)
+        && ((read_flight_tail_q == TARGET_DMEM) == read_dmem_m_q)
+        && ((read_flight_tail_q == TARGET_PMEM) == read_pmem_m);
+    end
+  end
+
+  a_read_flight_order :
+  assert property (@(posedge clk) disable iff (!rst_n) read_flight_order_ok)
+  else $error("reads in flight disagree with the memory stages");
+
+  // ===========================================================================
+  // Queued read bursts
+  // ===========================================================================
+  // Every entry reaches the head of the queue, so checking the head covers all.
+
+  a_read_queue_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fifo_out_valid[FIFO_AR] |-> burst_legal(
+      ar_fifo_cmd.addr, ar_fifo_cmd.len, ar_fifo_cmd.size, ar_fifo_cmd.burst
+    ))
+  else $error("illegal burst in the read address queue");
+
+  // ===========================================================================
+  // Write beat accounting
+  // ===========================================================================
+  // Accepted write beats wait here, in order, until the slave takes them.
+  // Each is paired with its burst address by burst count, then checked
+  // against the beat the slave hands to the arbiter.
+
+  localparam int unsigned TRACK_DEPTH = 8;
+  localparam int unsigned TRACK_PTR_W = $clog2(TRACK_DEPTH);
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0]  data;
+    logic [BUS_BYTES-1:0]   strb;
+    logic [ORDER_PTR_W-1:0] burst;
+    logic [7:0]             beat;
+  } write_track_t;
+
+  write_track_t [TRACK_DEPTH-1:0]              write_track_q;
+  logic         [TRACK_PTR_W-1:0]              write_track_head_q;
+  int unsigned                                 write_track_count_q;
+  logic         [ORDER_PTR_W-1:0]              w_burst_q;
+  logic         [            7:0]              w_beat_q;
+  logic         [ORDER_DEPTH-1:0]              write_taken_q;
+  logic         [ORDER_DEPTH-1:0]              write_decerr_q;
+  logic         [ORDER_DEPTH-1:0]              write_partial_q;
+  logic         [ORDER_DEPTH-1:0]              write_dmem_only_q;
+  int unsigned                                 write_mark_q      [ORDER_DEPTH];
+  int unsigned                                 done_total_q;
+
+  write_track_t                                write_head;
+  order_entry_t                                write_burst;
+  logic                                        write_known;
+  logic         [ AXI_ADDR_W-1:0]              write_addr;
+  region_e                                     write_region;
+  logic         [  BUS_BYTES-1:0]              write_strobe;
+  logic                                        write_partial;
+  logic         [      LANES-1:0][        1:0] write_halves;
+  logic                                        write_expected;
+  logic                                        write_place_ok;
+  logic                                        write_last;
+  logic                                        write_b_ok;
+
+  always_comb begin
+    write_head   = write_track_q[write_track_head_q];
+    write_burst  = write_order_q[write_head.burst];
+    write_known  = (write_track_count_q != 0)
+                   && (32'(ORDER_PTR_W'(write_head.burst - write_head_q)) < write_open_q);
+    write_addr   = beat_address(write_burst, write_head.beat);
+    write_region = region_of(write_addr);
+    write_strobe = write_head.strb & active_lanes(write_addr, write_burst.size);
+    write_last   = write_head.beat == write_burst.len;
+
+    // whole 32-bit units of the beat's lane group
+    write_partial = 1'b0;
+    write_halves  = '0;
+    for (int unit = 0; unit < 2 * BEAT_LANES; unit++) begin
+      automatic int lane = int'(lane_base(write_addr)) + unit / 2;
+      write_halves[lane][unit%2] = (write_region == REGION_DMEM) && (&write_strobe[4*unit+:4]);
+      write_partial |= (write_region == REGION_DMEM) && (|write_strobe[4*unit+:4])
+                       && !(&write_strobe[4*unit+:4]);
+    end
+    write_expected = write_halves != '0;
+
+    write_place_ok = (write_region == REGION_DMEM) && (slave_arb_wr_halves == write_halves)
+                     && (slave_arb_wr_row == row_of(write_addr))
+                     && (slave_arb_wr_sub == sub_of(write_addr));
+    for (int unit = 0; unit < 2 * BEAT_LANES; unit++) begin
+      automatic int lane = int'(lane_base(write_addr)) + unit / 2;
+      if (write_halves[lane][unit%2]) begin
+        write_place_ok &= slave_arb_wr_data[lane][HALF_W*(unit%2)+:HALF_W]
+                          == write_head.data[HALF_W*unit+:HALF_W];
+      end
+    end
+
+    // response of the oldest open write burst
+    write_b_ok = write_taken_q[write_head_q]
+                 && (int'(done_total_q - write_mark_q[write_head_q]) >= 0);
+    if (write_decerr_q[write_head_q]) begin
+      write_b_ok &= s_axi_bresp == RESP_DECERR;
+    end else if (write_dmem_only_q[write_head_q]) begin
+      write_b_ok &= s_axi_bresp == (write_partial_q[write_head_q] ? RESP_SLVERR : RESP_OKAY);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_track_head_q  <= '0;
+      write_track_count_q <= 0;
+      w_burst_q           <= '0;
+      w_beat_q            <= '0;
+      write_taken_q       <= '0;
+      write_decerr_q      <= '0;
+      write_partial_q     <= '0;
+      write_dmem_only_q   <= '0;
+      done_total_q        <= 0;
+    end else begin
+      if (w_take) begin
+        write_track_q[TRACK_PTR_W'(write_track_head_q+write_track_count_q)] <= '{
+          data: s_axi_wdata,
+          strb: s_axi_wstrb,
+          burst: w_burst_q,
+          beat: w_beat_q
+        };
+        w_beat_q <= s_axi_wlast ? '0 : w_beat_q + 1'b1;
+        if (s_axi_wlast) begin
+          w_burst_q <= w_burst_q + 1'b1;
+        end
+      end
+      if (wr_take) begin
+        write_track_head_q <= write_track_head_q + 1'b1;
+      end
+      write_track_count_q <= write_track_count_q + (w_take ? 1 : 0) - (wr_take ? 1 : 0);
+
+      if (aw_take) begin
+        write_taken_q[write_tail_q]     <= 1'b0;
+        write_decerr_q[write_tail_q]    <= 1'b0;
+        write_partial_q[write_tail_q]   <= 1'b0;
+        write_dmem_only_q[write_tail_q] <= 1'b1;
+      end
+      if (wr_take) begin
+        if (write_last) begin
+          write_taken_q[write_head.burst] <= 1'b1;
+          write_mark_q[write_head.burst]  <= dmem_beats_q + (dmem_write_take ? 1 : 0);
+        end
+        if (write_region == REGION_DECERR) begin
+          write_decerr_q[write_head.burst] <= 1'b1;
+        end
+        if (write_partial) begin
+          write_partial_q[write_head.burst] <= 1'b1;
+        end
+        if (write_region != REGION_DMEM) begin
+          write_dmem_only_q[write_head.burst] <= 1'b0;
+        end
+      end
+      done_total_q <= done_total_q + (arb_slave_wr_done ? 1 : 0);
+    end
+  end
+
+  a_write_track_room :
+  assert property (@(posedge clk) disable iff (!rst_n) write_track_count_q <= TRACK_DEPTH)
+  else $error("more write beats accepted and not taken than the record holds");
+
+  a_write_beat_source :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_take |-> write_known)
+  else $error("write beat taken with no accepted beat and burst address");
+
+  a_write_beat_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) dmem_write_take |-> wr_take)
+  else $error("data memory write granted for a beat the slave did not take");
+
+  a_write_beat_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_take && write_expected |-> dmem_write_take)
+  else $error("write beat with whole units in data memory taken without a sub-bank write");
+
+  a_write_beat_place :
+  assert property (@(posedge clk) disable iff (!rst_n) dmem_write_take |-> write_place_ok)
+  else $error("sub-bank write at the wrong place, halves or data for beat %0d at 0x%08x",
+              write_head.beat, write_addr);
+
+  a_write_b_after_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_bvalid |-> write_b_ok)
+  else $error("write response before every beat was written, or with the wrong response");
+
+  // ===========================================================================
+  // Read data
+  // ===========================================================================
+  // Read beats are checked twice in request order: when the slave takes a
+  // beat, against the sub-bank read it asks for, and when the beat is
+  // presented on R, against the data the sub-banks returned for it.
+
+  typedef logic [LANES-1:0][VDATA_W-1:0] lane_data_t;
+
+  lane_data_t                      read_data_q     [TRACK_DEPTH];
+  logic       [   TRACK_PTR_W-1:0] read_data_head_q;
+  int unsigned                     read_data_count_q;
+  logic       [   ORDER_PTR_W-1:0] rd_burst_q;
+  logic       [               7:0] rd_beat_q;
+
+  order_entry_t                    take_burst;
+  logic                            take_known;
+  logic       [    AXI_ADDR_W-1:0] take_addr;
+  region_e                         take_region;
+  logic       [     BUS_BYTES-1:0] take_window;
+  logic       [         LANES-1:0] take_lanes;
+  logic                            take_place_ok;
+  logic                            dmem_read_take;
+  order_entry_t                    r_burst;
+  logic       [    AXI_ADDR_W-1:0] r_addr;
+  region_e                         r_region;
+  logic       [     BUS_BYTES-1:0] r_window;
+  lane_data_t                      r_memory;
+  logic                            r_data_ok;
+
+  always_comb begin
+    dmem_read_take = slave_arb_rd_valid && arb_slave_rd_ready;
+
+    // beat the slave takes
+    take_burst     = read_order_q[rd_burst_q];
+    take_known     = 32'(ORDER_PTR_W'(rd_burst_q - read_head_q)) < read_open_q;
+    take_addr      = beat_address(take_burst, rd_beat_q);
+    take_region    = region_of(take_addr);
+    take_window    = active_lanes(take_addr, take_burst.size);
+    take_lanes     = '0;
+    for (int chunk = 0; chunk < BEAT_LANES; chunk++) begin
+      take_lanes[int'(lane_base(take_addr))+chunk] = |take_window[8*chunk+:8];
+    end
+    take_place_ok = (take_region == REGION_DMEM) && (slave_arb_rd_lanes == take_lanes)
+                    && (slave_arb_rd_row == row_of(take_addr))
+                    && (slave_arb_rd_sub == sub_of(take_addr));
+
+    // beat presented on R
+    r_burst  = read_order_q[read_head_q];
+    r_addr   = beat_address(r_burst, read_beat_q);
+    r_region = region_of(r_addr);
+    r_window = active_lanes(r_addr, r_burst.size);
+    r_memory = read_data_q[read_data_head_q];
+    r_data_ok = 1'b1;
+    case (r_region)
+      REGION_DMEM: begin
+        r_data_ok = (s_axi_rresp == RESP_OKAY) && (read_data_count_q != 0);
+        for (int byte_lane = 0; byte_lane < BUS_BYTES; byte_lane++) begin
+          automatic int lane = int'(lane_base(r_addr)) + byte_lane / 8;
+          if (r_window[byte_lane]) begin
+            r_data_ok &= s_axi_rdata[8*byte_lane+:8] == r_memory[lane][8*(byte_lane%8)+:8];
+          end
+        end
+      end
+      REGION_DECERR: r_data_ok = (s_axi_rresp == RESP_DECERR) && (s_axi_rdata == '0);
+      default: r_data_ok = 1'b1;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_data_head_q  <= '0;
+      read_data_count_q <= 0;
+      rd_burst_q        <= '0;
+      rd_beat_q         <= '0;
+    end else begin
+      if (rd_take) begin
+        rd_beat_q <= (rd_beat_q == take_burst.len) ? '0 : rd_beat_q + 1'b1;
+        if (rd_beat_q == take_burst.len) begin
+          rd_burst_q <= rd_burst_q + 1'b1;
+        end
+      end
+      if (arb_slave_rd_valid) begin
+        read_data_q[TRACK_PTR_W'(read_data_head_q+read_data_count_q)] <= arb_slave_rd_data;
+      end
+      if (r_take && (r_region == REGION_DMEM)) begin
+        read_data_head_q <= read_data_head_q + 1'b1;
+      end
+      read_data_count_q <= read_data_count_q + (arb_slave_rd_valid ? 1 : 0)
+                           - ((r_take && (r_region == REGION_DMEM)) ? 1 : 0);
+    end
+  end
+
+  a_read_data_room :
+  assert property (@(posedge clk) disable iff (!rst_n) read_data_count_q <= TRACK_DEPTH)
+  else $error("more read data returned and not sent than the record holds");
+
+  a_read_beat_source :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_take |-> take_known)
+  else $error("read beat taken with no accepted burst");
+
+  a_read_beat_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) dmem_read_take |-> rd_take)
+  else $error("data memory read granted for a beat the slave did not take");
+
+  a_read_beat_memory :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_take && (take_region == REGION_DMEM) |-> dmem_read_take)
+  else $error("data memory read beat taken without a sub-bank read");
+
+  a_read_beat_place :
+  assert property (@(posedge clk) disable iff (!rst_n) dmem_read_take |-> take_place_ok)
+  else $error("sub-bank read at the wrong place for beat %0d at 0x%08x", rd_beat_q, take_addr);
+
+  a_read_beat_data :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid |-> r_data_ok)
+  else $error("read beat %0d at 0x%08x with the wrong data or response", read_beat_q, r_addr);
+
 
 endmodule
 
@@ -503,8 +1087,10 @@ bind ils_axi_slave ils_axi_slave_checker #(
   .slave_arb_rd_lanes(slave_arb_rd_lanes),
   .arb_slave_rd_ready(arb_slave_rd_ready),
   .arb_slave_rd_valid(arb_slave_rd_valid),
+  .arb_slave_rd_data(arb_slave_rd_data),
   .debug_host_pmem_en(debug_host_pmem_en),
   .slave_pmem_req(slave_pmem_req),
+  .slave_pmem_we(slave_pmem_we),
   .pmem_read_d(pmem_read_d),
   .fifo_in_valid({
     rd_take, wr_take, rd_flight_pop, b_push, s_axi_arvalid, s_axi_wvalid, s_axi_awvalid
@@ -536,6 +1122,15 @@ bind ils_axi_slave ils_axi_slave_checker #(
     w_fifo_ready,
     aw_fifo_ready
   }),
+  .wr_burst_active(u_wr_beat.burst_active),
+  .wr_beat_valid(wr_beat_valid),
+  .wr_beat_last(wr_beat_last),
+  .rd_burst_active(u_rd_beat.burst_active),
+  .rd_beat_last(rd_beat_last),
+  .ar_fifo_cmd(ar_fifo_cmd),
+  .rd_flight_entry_target(rd_flight_entry.target),
+  .wr_flight_head_last(wr_flight_head.last),
+  .rd_flight_head_last(rd_flight_head.last),
   .wr_flight_head_dmem(wr_flight_head.dmem),
   .rd_flight_head_target(rd_flight_head.target),
   .rd_beat_valid(rd_beat_valid),

@@ -39,9 +39,10 @@ module ils_bank_arb_checker
   input logic [SUB_BANK_W-1:0]              arb_lane_rd_sub_m,
   input logic [     LANES-1:0]              arb_lane_rd_req_m,
 
-  // arbiter wait counters
+  // arbiter wait counters and read stage
   input logic [WAIT_W-1:0] arb_write_wait,
-  input logic [WAIT_W-1:0] arb_read_wait
+  input logic [WAIT_W-1:0] arb_read_wait,
+  input logic              arb_read_m
 );
 
   // A waiting beat is granted no later than its sixteenth cycle, and memory
@@ -80,6 +81,7 @@ module ils_bank_arb_checker
   // History
   // ===========================================================================
 
+  logic                                        started_q;
   logic                                        contest_seen_q;
   logic                                        write_won_q;
   int unsigned                                 write_wait_q;
@@ -99,6 +101,7 @@ module ils_bank_arb_checker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      started_q      <= 1'b0;
       contest_seen_q <= 1'b0;
       write_won_q    <= 1'b0;
       write_wait_q   <= 0;
@@ -111,6 +114,7 @@ module ils_bank_arb_checker
       write_mask_m_q <= '0;
       read_req_m_q   <= '0;
     end else begin
+      started_q <= 1'b1;
       if (contest) begin
         contest_seen_q <= 1'b1;
         write_won_q    <= arb_slave_wr_ready;
@@ -265,6 +269,15 @@ module ils_bank_arb_checker
   assert property (@(posedge clk) disable iff (!rst_n) arb_slave_rd_valid == read_d_q)
   else $error("read data out of step with the sub-bank read");
 
+  a_read_stage :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_read_m == read_m_q)
+  else $error("sub-bank read stage out of step with the grant");
+
+  a_reset_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !started_q |-> !arb_read_m && !arb_slave_rd_valid)
+  else $error("sub-bank read under way in the first cycle after reset");
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic                 write_lane_m;
     logic                 read_lane_m;
@@ -322,5 +335,6 @@ bind ils_bank_arb ils_bank_arb_checker #(
   .arb_lane_rd_sub_m  (arb_lane_rd_sub_m),
   .arb_lane_rd_req_m  (arb_lane_rd_req_m),
   .arb_write_wait     (write_wait_q),
-  .arb_read_wait      (read_wait_q)
+  .arb_read_wait      (read_wait_q),
+  .arb_read_m         (read_m)
 );
