@@ -247,14 +247,10 @@ unchanged and states its properties as immediate assertions over harness
 state, because ``read_slang`` accepts no SVA sequences.
 
 Every property of the grant bound proof is also a concurrent assertion in
-``ils_bank_arb_checker``. Of the slave proofs, the handshake holds, the
-response order by id and length and the rule that no response comes without
-its request are concurrent assertions in ``ils_axi_slave_checker``. The
-per-beat properties (one write of the tagged beat at its place before its
-BRESP, read data of the right address) exist only in the formal harness, and
-the AXI4 unit testbench checks memory contents through its own model. Both
-checkers are bound in the AXI4 unit testbench (``make test-axi``) only, and
-not in the top-level testbench.
+``ils_bank_arb_checker``, and every assertion of the slave proofs has a
+concurrent twin in ``ils_axi_slave_checker`` or ``ils_bank_arb_checker``, as
+listed in 4.6. Both checkers bind themselves to the design, so they run in
+the AXI4 unit testbench (``make test-axi``) and in every top-level test.
 
 A proof target fails when ``sby`` is missing, when a property fails, when the
 engine returns no decision, or when the status of the run cannot be read. A
@@ -401,9 +397,7 @@ the invariants below.
                                                  in the sequencer
    ============================================= ====================================================
 
-The queue bounds and the response credit are also concurrent assertions in
-``ils_axi_slave_checker``. The open-burst count and the open-tail rule are
-stated in the formal harness only.
+The concurrent twins of these invariants are listed in 4.6.
 
 4.3 Read order
 --------------
@@ -457,11 +451,9 @@ which are stated over harness and slave state.
    Legal queued bursts                           Every queued read address is a legal burst
    ============================================= ====================================================
 
-Of these, the queue bounds, the read buffer credit and the rule that
-program-memory and data-memory read data arrive for the head entry are also
-concurrent assertions in ``ils_axi_slave_checker``. The open-burst count,
-the open-tail rule, the two-stage flight order and the legality of queued
-bursts are stated in the formal harness only.
+The concurrent twins of these invariants are listed in 4.6. The rule that
+program-memory and data-memory read data arrive for the head entry is a
+further concurrent assertion with no formal counterpart.
 
 The tagged burst was not proved unbounded. The harness was given, in a trial,
 a shadow burst and beat number for every read beat held in the slave, so
@@ -582,6 +574,93 @@ both tasks side by side. After the issue-stage changes the prove task took
 364 s on a lightly loaded machine. Its time limit is 1,200 s, because abc
 pdr slows down sharply when the machine is busy, and the cover task has a
 limit of 300 s. A task that reaches its limit fails the target.
+
+4.6 Concurrent twins of the slave proofs
+----------------------------------------
+
+Each assertion of the slave harness ``ils_slave_formal`` is paired below
+with the concurrent assertion that checks the same rule in simulation. The
+harness states its rules over one tagged write beat or read burst and over
+its own counters. The checkers keep their own counters and a record of
+every open burst, every accepted write beat that the slave has not taken,
+and the data memory read data not yet sent, so each twin applies to every
+beat and burst of a test. Twins named with the arbiter are in
+``ils_bank_arb_checker``, all others in ``ils_axi_slave_checker``.
+
+.. table:: Slave proof assertions and their concurrent twins
+
+   ============================================== ================= ==========================================
+   Formal assertion                               Proofs            Concurrent twin
+   ============================================== ================= ==========================================
+   Ready, valid and memory requests low in reset  all               ``a_reset_quiet``
+   Open write bursts within the harness counter   write, write flow ``a_order_room``
+   Open finished write-data bursts within the     write             ``a_order_room``
+   harness counter
+   Burst ledger does not overflow                 write             ``a_ledger_room``
+   BVALID held with stable BID and BRESP          write, write flow ``a_b_hold``
+   No BVALID without an open write address and    write, write flow ``a_b_request``
+   a finished write-data burst
+   Offered write beat held until taken            write, write flow ``a_arb_write_hold``
+   Tagged beat written while its burst is open,   write             ``a_write_beat_source``,
+   once, with its address known                                     ``a_write_beat_granted``,
+                                                                    ``a_write_b_after_beats``
+   Tagged beat at its row, sub-bank and halves,   write             ``a_write_beat_place``,
+   with its own data                                                arbiter ``a_write_m``
+   Tagged beat written exactly once before the    write             ``a_write_beat_once``,
+   BRESP of its burst                                               ``a_write_b_after_beats``
+   BID of the tagged burst                        write             ``a_b_order``
+   BRESP of the tagged burst (DECERR, OKAY or     write             ``a_write_b_after_beats``
+   SLVERR, SLVERR when partly strobed)
+   Open read bursts within the harness counter    read, read flow   ``a_order_room``
+   RVALID held with a stable payload              read, read flow   ``a_r_hold``
+   No RVALID without an open read                 read, read flow   ``a_r_request``
+   Offered read beat held until taken             read, read flow   ``a_arb_read_hold``
+   RID and RLAST of the tagged burst              read              ``a_r_order``
+   RRESP and data of the tagged burst's beats     read              ``a_read_beat_place``,
+                                                                    ``a_read_beat_data``,
+                                                                    arbiter ``a_read_m``
+   No open bursts, sequencers idle and memory     read flow,        ``a_reset_idle``,
+   stages empty in the first cycle after reset    write flow        arbiter ``a_reset_idle``
+   Queue soundness                                read flow,        ``a_fifo_flags``, ``a_fifo_bound``
+                                                  write flow
+   Read buffer credit                             read flow         ``a_read_credit``
+   Response credit                                write flow        ``a_write_credit``
+   Flight order                                   read flow         ``a_read_flight_order``,
+                                                                    arbiter ``a_read_stage``
+   Open tail                                      read flow,        ``a_read_open_tail``,
+                                                  write flow        ``a_write_open_tail``
+   Legal queued read bursts                       read flow         ``a_read_queue_legal``
+   Open read bursts                               read flow         ``a_read_open_bursts``
+   Open write bursts                              write flow        ``a_write_open_bursts``
+   ============================================== ================= ==========================================
+
+The twins differ from the formal assertions in the following ways.
+
+* The write beat record pairs each accepted write beat with its burst
+  address by burst count and checks it when the slave takes the beat. The
+  slave-side check covers the beat handed to the arbiter, and the arbiter
+  twin ``a_write_m`` carries it to the sub-bank write port one cycle later.
+  The beats must also be taken in order, which the formal assertion does
+  not require.
+* ``a_write_b_after_beats`` requires the write done of every data memory beat
+  of the burst before BVALID, one cycle later than the sub-bank write that
+  the formal assertion counts. It also requires OKAY where the formal
+  assertion allows OKAY or SLVERR for a data memory burst that is wholly
+  strobed, following section 11.2 of the Interface Specification.
+* The read twins compare read data with the data the sub-banks returned for
+  the beat's row, sub-bank and lanes, where the harness compares with its
+  stand-in memory.
+* The queue soundness twins compare the flags with an occupancy counted from
+  the handshakes, from the second cycle after reset. The pointer relation of
+  the formal invariant and the low ready flags in the first cycle after reset
+  have no twin.
+* ``a_read_queue_legal`` checks the head of the read address queue, which
+  every queued burst reaches. In simulation it also fails on an illegal
+  burst from the testbench, which the proofs exclude by assumption.
+* The open-tail twins follow the youngest beat built, also after it has
+  left the slave, and so state the rule for a drained pipeline as well.
+* The twins of the harness counter bounds bound the checker's own record of
+  open bursts at 16, below the 31 of the harness counters.
 
 5 Planted faults
 ================
