@@ -78,17 +78,17 @@ module ils_axi_slave_checker
   input logic [FIFOS-1:0] fifo_out_ready,
 
   // beat builders, read address queue head and flight entries
-  input logic                                wr_burst_active,
-  input logic                                wr_beat_valid,
-  input logic                                wr_beat_last,
-  input logic                                rd_burst_active,
-  input logic                                rd_beat_last,
+  input logic        wr_burst_active,
+  input logic        wr_beat_valid,
+  input logic        wr_beat_last,
+  input logic        rd_burst_active,
+  input logic        rd_beat_last,
   /* verilator lint_off UNUSEDSIGNAL */
-  input axi_cmd_t                            ar_fifo_cmd,
+  input axi_cmd_t    ar_fifo_cmd,
   /* verilator lint_on UNUSEDSIGNAL */
-  input axi_target_e                         rd_flight_entry_target,
-  input logic                                wr_flight_head_last,
-  input logic                                rd_flight_head_last,
+  input axi_target_e rd_flight_entry_target,
+  input logic        wr_flight_head_last,
+  input logic        rd_flight_head_last,
 
   // completion order and credits
   input logic                                wr_flight_head_dmem,
@@ -181,11 +181,11 @@ module ils_axi_slave_checker
     end
     case (burst)
       BURST_FIXED: return len < 8'd16;
-      BURST_INCR:  return (aligned + span) <= (PAGE_W + 1)'(1 << PAGE_W);
+      BURST_INCR: return (aligned + span) <= (PAGE_W + 1)'(1 << PAGE_W);
       BURST_WRAP:
       return ((len == 8'd1) || (len == 8'd3) || (len == 8'd7) || (len == 8'd15))
              && (({1'b0, addr[PAGE_W-1:0]} & size_mask) == '0);
-      default:     return 1'b0;
+      default: return 1'b0;
     endcase
   endfunction
 
@@ -434,11 +434,11 @@ module ils_axi_slave_checker
 
   // Address of beat n of a burst
   function automatic logic [AXI_ADDR_W-1:0] beat_address(order_entry_t value, logic [7:0] beat);
-    logic [PAGE_W:0] step;
-    logic [PAGE_W:0] size_mask;
-    logic [PAGE_W:0] total_mask;
-    logic [PAGE_W:0] start;
-    logic [PAGE_W:0] boundary;
+    logic [  PAGE_W:0] step;
+    logic [  PAGE_W:0] size_mask;
+    logic [  PAGE_W:0] total_mask;
+    logic [  PAGE_W:0] start;
+    logic [  PAGE_W:0] boundary;
     logic [PAGE_W-1:0] page_addr;
 
     start      = {1'b0, value.addr[PAGE_W-1:0]};
@@ -522,7 +522,7 @@ module ils_axi_slave_checker
           size: s_axi_awsize,
           burst: s_axi_awburst
         };
-        write_tail_q                <= write_tail_q + 1'b1;
+        write_tail_q <= write_tail_q + 1'b1;
       end
       if (b_take) begin
         write_head_q <= write_head_q + 1'b1;
@@ -535,7 +535,7 @@ module ils_axi_slave_checker
           size: s_axi_arsize,
           burst: s_axi_arburst
         };
-        read_tail_q               <= read_tail_q + 1'b1;
+        read_tail_q <= read_tail_q + 1'b1;
       end
       if (r_take) begin
         read_beat_q <= s_axi_rlast ? '0 : read_beat_q + 1'b1;
@@ -584,8 +584,8 @@ module ils_axi_slave_checker
   a_ledger_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     (write_open_q <= data_bursts_q + LEDGER_DEPTH) && (data_bursts_q <= write_open_q + LEDGER_DEPTH))
-  else $error("write address and data channels %0d and %0d bursts apart", write_open_q,
-              data_bursts_q);
+  else
+    $error("write address and data channels %0d and %0d bursts apart", write_open_q, data_bursts_q);
 
   // ===========================================================================
   // Credits
@@ -640,17 +640,17 @@ module ils_axi_slave_checker
   logic        rd_flight_pop;
 
   always_comb begin
-    wr_take         = fifo_in_valid[FIFO_WR_FLIGHT];
-    rd_take         = fifo_in_valid[FIFO_RD_FLIGHT];
-    wr_flight_pop   = fifo_out_valid[FIFO_WR_FLIGHT] && fifo_out_ready[FIFO_WR_FLIGHT];
-    rd_flight_pop   = fifo_out_valid[FIFO_RD_FLIGHT] && fifo_out_ready[FIFO_RD_FLIGHT];
+    wr_take = fifo_in_valid[FIFO_WR_FLIGHT];
+    rd_take = fifo_in_valid[FIFO_RD_FLIGHT];
+    wr_flight_pop = fifo_out_valid[FIFO_WR_FLIGHT] && fifo_out_ready[FIFO_WR_FLIGHT];
+    rd_flight_pop = fifo_out_valid[FIFO_RD_FLIGHT] && fifo_out_ready[FIFO_RD_FLIGHT];
     write_bursts    = write_last_flight_q + ((wr_beat_valid && wr_beat_last) ? 1 : 0)
                       + (wr_burst_active ? 1 : 0) + fifo_count_q[FIFO_B] + fifo_count_q[FIFO_AW];
     read_bursts     = read_last_buffer_q + read_last_flight_q
                       + ((rd_beat_valid && rd_beat_last) ? 1 : 0) + (rd_burst_active ? 1 : 0)
                       + fifo_count_q[FIFO_AR];
     write_tail_last = wr_beat_valid ? wr_beat_last : write_taken_last_q;
-    read_tail_last  = rd_beat_valid ? rd_beat_last : read_taken_last_q;
+    read_tail_last = rd_beat_valid ? rd_beat_last : read_taken_last_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -748,10 +748,9 @@ module ils_axi_slave_checker
   // Every entry reaches the head of the queue, so checking the head covers all.
 
   a_read_queue_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    fifo_out_valid[FIFO_AR] |-> burst_legal(
-      ar_fifo_cmd.addr, ar_fifo_cmd.len, ar_fifo_cmd.size, ar_fifo_cmd.burst
-    ))
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_out_valid[FIFO_AR] |-> burst_legal(
+    ar_fifo_cmd.addr, ar_fifo_cmd.len, ar_fifo_cmd.size, ar_fifo_cmd.burst
+  ))
   else $error("illegal burst in the read address queue");
 
   // ===========================================================================
@@ -771,44 +770,44 @@ module ils_axi_slave_checker
     logic [7:0]             beat;
   } write_track_t;
 
-  write_track_t [TRACK_DEPTH-1:0]              write_track_q;
-  logic         [TRACK_PTR_W-1:0]              write_track_head_q;
-  int unsigned                                 write_track_count_q;
-  logic         [ORDER_PTR_W-1:0]              w_burst_q;
-  logic         [            7:0]              w_beat_q;
-  logic         [ORDER_DEPTH-1:0]              write_taken_q;
-  logic         [ORDER_DEPTH-1:0]              write_decerr_q;
-  logic         [ORDER_DEPTH-1:0]              write_partial_q;
-  logic         [ORDER_DEPTH-1:0]              write_dmem_only_q;
-  int unsigned                                 write_mark_q      [ORDER_DEPTH];
-  int unsigned                                 done_total_q;
+  write_track_t [TRACK_DEPTH-1:0]      write_track_q;
+  logic         [TRACK_PTR_W-1:0]      write_track_head_q;
+  int unsigned                         write_track_count_q;
+  logic         [ORDER_PTR_W-1:0]      w_burst_q;
+  logic         [            7:0]      w_beat_q;
+  logic         [ORDER_DEPTH-1:0]      write_taken_q;
+  logic         [ORDER_DEPTH-1:0]      write_decerr_q;
+  logic         [ORDER_DEPTH-1:0]      write_partial_q;
+  logic         [ORDER_DEPTH-1:0]      write_dmem_only_q;
+  int unsigned                         write_mark_q        [ORDER_DEPTH];
+  int unsigned                         done_total_q;
 
-  write_track_t                                write_head;
-  order_entry_t                                write_burst;
-  logic                                        write_known;
-  logic         [ AXI_ADDR_W-1:0]              write_addr;
-  region_e                                     write_region;
-  logic         [  BUS_BYTES-1:0]              write_strobe;
-  logic                                        write_partial;
-  logic         [      LANES-1:0][        1:0] write_halves;
-  logic                                        write_expected;
-  logic                                        write_place_ok;
-  logic                                        write_last;
-  logic                                        write_b_ok;
+  write_track_t                        write_head;
+  order_entry_t                        write_burst;
+  logic                                write_known;
+  logic         [ AXI_ADDR_W-1:0]      write_addr;
+  region_e                             write_region;
+  logic         [  BUS_BYTES-1:0]      write_strobe;
+  logic                                write_partial;
+  logic         [      LANES-1:0][1:0] write_halves;
+  logic                                write_expected;
+  logic                                write_place_ok;
+  logic                                write_last;
+  logic                                write_b_ok;
 
   always_comb begin
-    write_head   = write_track_q[write_track_head_q];
-    write_burst  = write_order_q[write_head.burst];
+    write_head = write_track_q[write_track_head_q];
+    write_burst = write_order_q[write_head.burst];
     write_known  = (write_track_count_q != 0)
                    && (32'(ORDER_PTR_W'(write_head.burst - write_head_q)) < write_open_q);
-    write_addr   = beat_address(write_burst, write_head.beat);
+    write_addr = beat_address(write_burst, write_head.beat);
     write_region = region_of(write_addr);
     write_strobe = write_head.strb & active_lanes(write_addr, write_burst.size);
-    write_last   = write_head.beat == write_burst.len;
+    write_last = write_head.beat == write_burst.len;
 
     // whole 32-bit units of the beat's lane group
     write_partial = 1'b0;
-    write_halves  = '0;
+    write_halves = '0;
     for (int unit = 0; unit < 2 * BEAT_LANES; unit++) begin
       automatic int lane = int'(lane_base(write_addr)) + unit / 2;
       write_halves[lane][unit%2] = (write_region == REGION_DMEM) && (&write_strobe[4*unit+:4]);
@@ -818,8 +817,8 @@ module ils_axi_slave_checker
     write_expected = write_halves != '0;
 
     write_place_ok = (write_region == REGION_DMEM) && (slave_arb_wr_halves == write_halves)
-                     && (slave_arb_wr_row == row_of(write_addr))
-                     && (slave_arb_wr_sub == sub_of(write_addr));
+                     && (slave_arb_wr_row == row_of(write_addr)) &&
+      (slave_arb_wr_sub == sub_of(write_addr));
     for (int unit = 0; unit < 2 * BEAT_LANES; unit++) begin
       automatic int lane = int'(lane_base(write_addr)) + unit / 2;
       if (write_halves[lane][unit%2]) begin
@@ -911,8 +910,12 @@ module ils_axi_slave_checker
 
   a_write_beat_place :
   assert property (@(posedge clk) disable iff (!rst_n) dmem_write_take |-> write_place_ok)
-  else $error("sub-bank write at the wrong place, halves or data for beat %0d at 0x%08x",
-              write_head.beat, write_addr);
+  else
+    $error(
+      "sub-bank write at the wrong place, halves or data for beat %0d at 0x%08x",
+      write_head.beat,
+      write_addr
+    );
 
   a_write_b_after_beats :
   assert property (@(posedge clk) disable iff (!rst_n) s_axi_bvalid |-> write_b_ok)
@@ -927,26 +930,26 @@ module ils_axi_slave_checker
 
   typedef logic [LANES-1:0][VDATA_W-1:0] lane_data_t;
 
-  lane_data_t                      read_data_q     [TRACK_DEPTH];
-  logic       [   TRACK_PTR_W-1:0] read_data_head_q;
-  int unsigned                     read_data_count_q;
-  logic       [   ORDER_PTR_W-1:0] rd_burst_q;
-  logic       [               7:0] rd_beat_q;
+  lane_data_t                     read_data_q       [TRACK_DEPTH];
+  logic         [TRACK_PTR_W-1:0] read_data_head_q;
+  int unsigned                    read_data_count_q;
+  logic         [ORDER_PTR_W-1:0] rd_burst_q;
+  logic         [            7:0] rd_beat_q;
 
-  order_entry_t                    take_burst;
-  logic                            take_known;
-  logic       [    AXI_ADDR_W-1:0] take_addr;
-  region_e                         take_region;
-  logic       [     BUS_BYTES-1:0] take_window;
-  logic       [         LANES-1:0] take_lanes;
-  logic                            take_place_ok;
-  logic                            dmem_read_take;
-  order_entry_t                    r_burst;
-  logic       [    AXI_ADDR_W-1:0] r_addr;
-  region_e                         r_region;
-  logic       [     BUS_BYTES-1:0] r_window;
-  lane_data_t                      r_memory;
-  logic                            r_data_ok;
+  order_entry_t                   take_burst;
+  logic                           take_known;
+  logic         [ AXI_ADDR_W-1:0] take_addr;
+  region_e                        take_region;
+  logic         [  BUS_BYTES-1:0] take_window;
+  logic         [      LANES-1:0] take_lanes;
+  logic                           take_place_ok;
+  logic                           dmem_read_take;
+  order_entry_t                   r_burst;
+  logic         [ AXI_ADDR_W-1:0] r_addr;
+  region_e                        r_region;
+  logic         [  BUS_BYTES-1:0] r_window;
+  lane_data_t                     r_memory;
+  logic                           r_data_ok;
 
   always_comb begin
     dmem_read_take = slave_arb_rd_valid && arb_slave_rd_ready;
@@ -962,12 +965,12 @@ module ils_axi_slave_checker
       take_lanes[int'(lane_base(take_addr))+chunk] = |take_window[8*chunk+:8];
     end
     take_place_ok = (take_region == REGION_DMEM) && (slave_arb_rd_lanes == take_lanes)
-                    && (slave_arb_rd_row == row_of(take_addr))
-                    && (slave_arb_rd_sub == sub_of(take_addr));
+                    && (slave_arb_rd_row == row_of(take_addr)) &&
+      (slave_arb_rd_sub == sub_of(take_addr));
 
     // beat presented on R
-    r_burst  = read_order_q[read_head_q];
-    r_addr   = beat_address(r_burst, read_beat_q);
+    r_burst = read_order_q[read_head_q];
+    r_addr = beat_address(r_burst, read_beat_q);
     r_region = region_of(r_addr);
     r_window = active_lanes(r_addr, r_burst.size);
     r_memory = read_data_q[read_data_head_q];
@@ -983,7 +986,7 @@ module ils_axi_slave_checker
         end
       end
       REGION_DECERR: r_data_ok = (s_axi_rresp == RESP_DECERR) && (s_axi_rdata == '0);
-      default: r_data_ok = 1'b1;
+      default:       r_data_ok = 1'b1;
     endcase
   end
 
