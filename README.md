@@ -57,7 +57,7 @@ The builds are selected by the top-level parameters of `ils_vdsp`.
 ## Build and test
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
-Python 3 with NumPy and softfloatpy, and the ASAP7 platform of the OpenROAD
+eqy, Icarus Verilog, Python 3 with NumPy and softfloatpy, and the ASAP7 platform of the OpenROAD
 flow scripts.
 
 ```
@@ -70,6 +70,7 @@ make mutants        # the whole planted-fault table
 make mutants-units  # the rows of the units with their own testbenches
 make synth-timing   # flow synthesis of the large build, timed before placement
 make pnr            # layout unit by unit (UNIT=<unit> for one)
+make test-gates     # gate-level run of the small build in Icarus
 ```
 
 The CI test command is `bash .ci/run`, which installs the Python packages
@@ -159,51 +160,49 @@ fast (BC) corners.
 | `ils_lsu` | 2,252 | +1,093.1 ps | +13.0 ps | +1,447.2 ps | +17.2 ps | `pnr UNIT=lsu` |
 | `ils_dmem` (eight 256 x 32 macros) | 2,717 | +1,027.5 ps | +25.9 ps | +1,365.2 ps | +15.0 ps | `pnr UNIT=dmem` |
 | `ils_fma` (one binary32 FMA of a MAC slot) | 9,489 | +39.3 ps | +14.3 ps | +952.4 ps | +16.5 ps | `pnr UNIT=fma` |
+| `ils_fetch` (fetch and loop sequencer) | 6,724 | +492.4 ps | +14.4 ps | +1,165.6 ps | +19.4 ps | `pnr UNIT=fetch` |
 
 ## Known issues
 
 Each line is a failing test, a missed target or a feature not yet built.
 
-- Coverage is collected on the unit tests and the small build only. The
-  large build's top-level tests run without it, because its coverage model
-  takes over half an hour to compile. Six test-plan bins are not hit: INCR
-  bursts of 17 to 256 beats below the bus width, because the random AXI4
-  traffic draws at most 16 beats. They are listed as known in the exclusion
-  list and still need a test.
-- Code that the coverage run does not reach: the saturating arm of the
-  sub-bank wait counters in `ils_bank_arb`, which the grant bound proof
-  shows is never taken and which is still to be removed, and one pending
-  write-completion case in `ils_axi_slave`.
-- Planted faults: `make mutants` runs the whole table in CI, but its wall
-  time has not been measured end to end, so the aim of 15 minutes at `-j 8`
-  is not yet shown.
-  Rows m31 to m44 were run at `-j 2` on a loaded machine and rows m01 to m30
-  were not run again with the shorter campaign. The waivers of m02 and m06
-  rest on argument, because their eqy proofs did not close.
+- CI time: CI_TIME_LINE
+- Planted faults: rows m01 to m30 were last run to the end before the
+  campaign was shortened (each row now starts from its target's fault-free
+  build and stops at its first failing test). The waivers of m02 and m06
+  rest on argument, because their eqy proofs did not close, and they are
+  the two waivers the table allows.
 - Formal: the two AXI4 slave proofs of beats and order are bounded at 11
   and 13 cycles from reset, so they cover write bursts of up to three beats
   and read bursts of up to five beats from address to response. Neither abc
   pdr nor k-induction with strengthening invariants closed them within the
-  run-time budget. Only the queue, credit and open-burst invariants of
-  each side are proved unbounded. The issue interlock proof takes about six minutes
-  with abc pdr and much longer on a busy machine. The AXI4
-  checkers are bound in the AXI4 unit testbench only.
-- Synthesis: `make synth-timing` has not completed since the issue-stage
-  change (distribution payload loaded whenever a bundle is at the head,
-  zero-count flag per scalar register), so no full-design figure is given.
-  The run before the change gave +1.9 ps worst slack in the issue stage
-  before placement.
-- Layout: only `ils_debug` has finished (`make pnr UNIT=debug`). The other
-  units (`acc lsu dmem bank_arb pmem fetch csr issue axi_slave vrf sfu
-  permute4 fma`) have not finished a layout. Each unit run assumes 30 % of
+  run-time budget. Only the queue, credit and open-burst invariants of each
+  side are proved unbounded. Their concurrent twins in the bound checkers
+  run in every Verilator test and check every burst length.
+- Synthesis: the `make synth-timing` figures above were taken before the
+  sub-bank wait counters were narrowed and the unreachable write-completion
+  counter of the AXI4 slave was removed, and have not been taken again.
+- Layout: `ils_pmem` fails clock tree synthesis. The AXI4 write data fans
+  out from the unit's ports to the eight program memory macros, and hold
+  repair runs out of buffers at -96.7 ps on the macro data inputs, whose
+  hold time is 50 ps. The write data and address must be registered beside
+  the macros. `ils_bank_arb` ran out of machine memory in detailed routing
+  while other jobs ran, so it has no result. `csr issue axi_slave vrf sfu
+  permute4` have not finished a layout. Each unit run assumes 30 % of
   the cycle outside the unit on every port, so paths between units are not
   covered.
-- The gate-level run of the small build from unknown values in Icarus is not
-  built.
-- The specification gives no reset value for START_PC and BREAK, so the
-  tests check only their unused bits.
+- Gate-level run: `make test-gates` synthesizes the small build (984,815
+  generic cells, 77 minutes) but the Icarus compile of the netlist had not
+  finished after an hour, so there is no verdict yet on the test or on the
+  control outputs after reset from unknown values.
+- The top-level testbench drives a falling edge on the port reset, but a
+  reset synchronizer flop that starts at zero in simulation gives the units
+  behind it no falling edge, so they reset only at the first clock edge.
+  The AXI4 slave checker therefore skips the first clock of its reset check.
+- The AXI4 slave checker is over 1,100 lines and is still to be split into
+  its read and write halves.
 - Where a host update and a core update meet in one cycle, or HALT meets an
   `END`, the tests cannot see the meeting cycle from the ports and accept
   either legal outcome.
-- Area: each complex MAC slot is about 57,000 generic cells, so a lane is
-  likely above the expected 120,000 cells.
+- Area: one lane is about 219,000 cells after synthesis, 138,000 of them in
+  the 24 FMAs of its two complex MAC slots.
