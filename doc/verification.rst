@@ -126,9 +126,10 @@ threads under the same load.
    ================================= ======= ========== ==========
 
 The settle code compiles 20 times faster at ``-O0`` and runs only once,
-so no optimization is asked for it. A complete build of the large coverage
-model with these options has not been timed yet, because the shared machine
-gave the compile less than one core.
+so no optimization is asked for it. With these options a complete build of
+the large coverage model took 919 s of wall-clock time with six jobs at a
+load average near 13, of which 750 s was the C++ compile. Its 25 test runs
+then took 8 minutes with four at a time.
 
 2.2 Code coverage
 -----------------

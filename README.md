@@ -99,7 +99,7 @@ the testbench host loads inputs and drains results through AXI4.
 | Cycles per inversion, small build, streaming kernel | 8.42 | 13 | `test-top-small` |
 | Compute-slot utilization, streaming kernel | 78.2 % (large), 83.1 % (small) | 70 % | `test-top-large`, `test-top-small` |
 | Read-channel utilization, streaming kernel | 55.0 % (large), 59.1 % (small) | reported | `test-top-large`, `test-top-small` |
-| Line and branch coverage of rtl/ | 99.80 % of lines, 99.57 % of branches, 579 of 591 test-plan bins (12 listed as known) | 90 % each | `coverage` |
+| Line and branch coverage of rtl/, unit and top-level tests of both builds | 100.00 % of lines (2,544 points), 100.00 % of branches (682 points), 585 of 591 test-plan bins (6 listed as known) | 90 % each | `coverage` |
 | Issue interlock: no bundle issues with a source in flight, writes to one register land in order | proved, unbounded (abc pdr) | proved | `formal-issue` |
 | AXI4 beat waiting at most 16 cycles for its sub-bank | proved, unbounded (abc pdr) | proved | `formal-axi-arb_grant` |
 | AXI4 slave write beats written once before BRESP | bounded proof, 11 cycles from reset | proved | `formal-axi-slave_write` |
