@@ -161,6 +161,7 @@ fast (BC) corners.
 | `ils_dmem` (eight 256 x 32 macros) | 2,717 | +1,027.5 ps | +25.9 ps | +1,365.2 ps | +15.0 ps | `pnr UNIT=dmem` |
 | `ils_fma` (one binary32 FMA of a MAC slot) | 9,489 | +39.3 ps | +14.3 ps | +952.4 ps | +16.5 ps | `pnr UNIT=fma` |
 | `ils_fetch` (fetch and loop sequencer) | 6,724 | +492.4 ps | +14.4 ps | +1,165.6 ps | +19.4 ps | `pnr UNIT=fetch` |
+| `ils_csr` (register block, counters, semaphores) | 11,466 | +129.6 ps | +6.9 ps | +864.7 ps | +15.2 ps | `pnr UNIT=csr` |
 
 ## Known issues
 
@@ -187,8 +188,8 @@ Each line is a failing test, a missed target or a feature not yet built.
   repair runs out of buffers at -96.7 ps on the macro data inputs, whose
   hold time is 50 ps. The write data and address must be registered beside
   the macros. `ils_bank_arb` ran out of machine memory in detailed routing
-  while other jobs ran, so it has no result. `csr issue axi_slave vrf sfu
-  permute4` have not finished a layout. Each unit run assumes 30 % of
+  while other jobs ran, so it has no result. `issue axi_slave vrf sfu permute4`
+  have not finished a layout. Each unit run assumes 30 % of
   the cycle outside the unit on every port, so paths between units are not
   covered.
 - Gate-level run: `make test-gates` synthesizes the small build (984,815
