@@ -106,8 +106,7 @@ the testbench host loads inputs and drains results through AXI4.
 | AXI4 slave read data and responses in request order | bounded proof, 13 cycles from reset | proved | `formal-axi-slave_read` |
 | AXI4 slave write queues, credits and open-burst count | proved, unbounded (1-induction, smtbmc boolector) | proved | `formal-axi-slave_write_flow` |
 | AXI4 slave read queues, credits and open-burst count | proved, unbounded (1-induction, smtbmc boolector) | proved | `formal-axi-slave_read_flow` |
-| Planted faults, rows m01 to m30 | 28 of 30 killed, m02 and m06 waived | every row killed or proved equivalent, two waivers at most | `mutants-units` |
-| Planted faults, rows m31 to m44 | 13 of 14 killed, m36 proved equivalent with eqy | every row killed or proved equivalent, two waivers at most | `mutants` (rows m31 to m44) |
+| Planted faults, whole table of 44 rows | 41 killed, m36 proved equivalent with eqy, m02 and m06 waived | every row killed or proved equivalent, two waivers at most | `mutants` |
 
 The batch kernel (test `kernel`) runs one matrix per lane per loop pass with
 no overlap and stays as a reference at 15.14 (large) and 60.72 (small)
@@ -167,12 +166,15 @@ fast (BC) corners.
 
 Each line is a failing test, a missed target or a feature not yet built.
 
-- CI time: CI_TIME_LINE
-- Planted faults: rows m01 to m30 were last run to the end before the
-  campaign was shortened (each row now starts from its target's fault-free
-  build and stops at its first failing test). The waivers of m02 and m06
-  rest on argument, because their eqy proofs did not close, and they are
-  the two waivers the table allows.
+- CI time: a full `bash .ci/run` on a clean clone took 5,314 s (lint and
+  elab 235 s, `test COVERAGE=1` 2,385 s, coverage 8 s, formal 352 s,
+  mutants 2,328 s) on this eight-core machine while layout runs and a
+  gate-level compile shared it at a load average of 15 to 40. The aim is
+  half an hour, so the run is about three times over it. The top-level
+  coverage builds and the planted-fault builds take most of it.
+- Planted faults: the waivers of m02 and m06 rest on argument, because
+  their eqy proofs did not close, and they are the two waivers the table
+  allows.
 - Formal: the two AXI4 slave proofs of beats and order are bounded at 11
   and 13 cycles from reset, so they cover write bursts of up to three beats
   and read bursts of up to five beats from address to response. Neither abc
