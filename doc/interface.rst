@@ -767,6 +767,12 @@ is given below.
                                                               written, later beats answer SLVERR
    Flag or IRQ_STATUS clear in the cycle a new bit is set     The bit stays set
    SNAPSHOT while RUNNING                                     All counters captured in one cycle
+   SNAPSHOT and START                                         Never in one cycle, because AXI4-Lite takes one write at
+                                                              a time. A SNAPSHOT after the START response captures
+                                                              the new run.
+   BREAK written while RUNNING or HALTED                      Compared from the cycle in which BVALID rises, so a
+                                                              later bundle at the new address halts before it issues
+   START_PC written while RUNNING or HALTED                   Written, and read only by the next START
    ``SWAIT`` after an ``SPOST`` to one semaphore, in flight   The wait stalls until the post has taken effect
    Breakpoint at the address of a fetch past the end          Never triggers, the fault is reported
    AXI4-Lite write with a partial ``wstrb``                   SLVERR, nothing changes

@@ -1090,6 +1090,56 @@ class ils_test_breakpoint extends ils_tb_directed;
   endtask
 endclass
 
+// BREAK and START_PC written while the core runs and while it is halted
+class ils_test_debug_writes extends ils_tb_directed;
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  virtual task body();
+    int unsigned break_pc;
+    int unsigned later_pc;
+    run_state_e  state;
+
+    env.randomize_dmem_image();
+    fill_f32(input_base, 16);
+    emit_long_loop(16, 4);
+    break_pc = code.cursor - 4;
+    later_pc = 32'h123;
+    prepare_model(1'b1);
+    run_model();
+    load_all();
+    launch();
+
+    // written while running
+    wait_issued(40);
+    expect_state(RUN_RUNNING, "before the BREAK write");
+    env.reg_write(REG_START_PC, 32'(later_pc));
+    env.reg_write(REG_BREAK, 32'h8000_0000 | break_pc);
+    wait_stopped(state);
+    if (state != RUN_HALTED) begin
+      ils_tb_log::error($sformatf("BREAK written while running: STATUS %s, expected HALTED",
+                                  state.name()));
+      return;
+    end
+    stops++;
+    env.reg_expect(REG_PC, break_pc, "PC at the breakpoint written while running", 32'h7FF);
+    if (ils_monitor_hub::issues[$].pc == break_pc)
+      ils_tb_log::error("the breakpoint bundle issued before the halt");
+    env.reg_expect(REG_START_PC, later_pc, "START_PC written while running", 32'h7FF);
+
+    // written while halted
+    env.reg_write(REG_BREAK, 32'h0);
+    env.reg_write(REG_START_PC, 32'(code.start_pc));
+    env.reg_expect(REG_START_PC, code.start_pc, "START_PC written while halted", 32'h7FF);
+    env.reg_expect(REG_BREAK, 32'h0, "BREAK written while halted");
+    env.reg_write(REG_CONTROL, CMD_RESUME);
+    finish_run();
+    check_run();
+    env.check_dmem(model);
+  endtask
+endclass
+
 // SWAIT released by the host after its data write has been answered
 class ils_test_semaphore_host extends ils_tb_directed;
   function new(string name, bit [63:0] seed, ils_tb_env env);
@@ -3137,6 +3187,7 @@ function automatic ils_tb_test create_test(string name, bit [63:0] seed, ils_tb_
     `ILS_TB_CASE("halt_step", ils_test_halt_step)
     `ILS_TB_CASE("halt_abort", ils_test_halt_abort)
     `ILS_TB_CASE("breakpoint", ils_test_breakpoint)
+    `ILS_TB_CASE("debug_writes", ils_test_debug_writes)
     `ILS_TB_CASE("semaphore_host", ils_test_semaphore_host)
     `ILS_TB_CASE("start_ignored", ils_test_start_ignored)
     `ILS_TB_CASE("axi_contention", ils_test_axi_contention)

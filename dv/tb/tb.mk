@@ -51,7 +51,7 @@ TB_VFLAGS := \
 TB_DIRECTED := \
   smoke selfcheck loop_counts loop_end_last fetch_end loop_stall loop_pointer nested_loops \
   register_count zero_inner modulo lane_offset fp_specials f16_overflow permute stalled_end \
-  end_last faults halt_step halt_abort breakpoint start_ignored semaphore_host axi_contention \
+  end_last faults halt_step halt_abort breakpoint debug_writes start_ignored semaphore_host axi_contention \
   axi_long_incr rready_low axi_strobes pmem_strobes axi_decerr pmem_running reset_traffic \
   registers lite_strobes sem_order sem_data sem_race beat_counters break_fetch_end \
   debug_stops end_stops halt_end interrupts reset_burst cover_pairs cover_run_control \
