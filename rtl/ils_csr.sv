@@ -26,6 +26,7 @@ module ils_csr
   output logic [              1:0] s_axil_bresp,
   output logic                     s_axil_bvalid,
   input  logic                     s_axil_bready,
+  // Read address bits [1:0] are ignored too.
   /* verilator lint_off UNUSEDSIGNAL */
   input  logic [  AXIL_ADDR_W-1:0] s_axil_araddr,
   /* verilator lint_on UNUSEDSIGNAL */
