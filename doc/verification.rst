@@ -843,11 +843,11 @@ The killing test of each row of the second draw is listed below.
    ===== ============================ ======= ==================================
    Row   Line                         Time    Killed by
    ===== ============================ ======= ==================================
-   m31   ``ils_csr`` 332 (was 319)    570 s   fault_record (FAULT before FAULTED)
+   m31   ``ils_csr`` 333 (was 319)    570 s   fault_record (FAULT before FAULTED)
    m32   ``ils_lsu`` 88               569 s   load-store bench (sub-bank claim)
    m33   ``ils_vdsp`` 417 (was 405)   573 s   smoke (register write values)
    m34   ``ils_lane`` 233             438 s   random seed 1 (accumulator values)
-   m35   ``ils_csr`` 592 (was 582)    427 s   smoke (stopped with status 1)
+   m35   ``ils_csr`` 593 (was 582)    427 s   smoke (stopped with status 1)
    m36   ``ils_debug`` 223 (was 220)  555 s   none, proved equivalent with eqy
    m37   ``ils_lsu`` 176              573 s   load-store bench (store mask)
    m38   ``ils_vdsp`` 455 (was 443)   496 s   random seed 1 (host read data)
@@ -864,9 +864,9 @@ because the first or second test fails within seconds. The 14 rows took
 3,371 s at ``-j 2`` on the loaded machine, after a fault-free run of
 ``test-top-mutant`` of 600 s. The two load-store rows rebuilt all five
 host-access benches, because no fault-free build of ``test-axi`` was in the
-folder to start from. A run of the whole table with ``make mutants`` has
-not been timed end to end, so the aim of 15 minutes at ``-j 8`` on a quiet
-machine is neither met nor missed by a measurement.
+folder to start from. The whole table took 2,328 s with ``make mutants`` at
+``-j 8`` on the shared machine, which misses the aim of 15 minutes. No run
+on a quiet machine has been timed.
 
 5.4 Survivors and waivers
 -------------------------
