@@ -16,6 +16,7 @@ LARGE_PARAMS := LANES 16 DMEM_WORDS 1024 AXI_DATA_W 512 DMEM_MACRO 1
 
 UNIT_TOP_              := ils_vdsp
 UNIT_TOP_bank_arb      := ils_bank_arb
+UNIT_TOP_bank_arb4     := ils_bank_arb
 UNIT_TOP_sfu           := ils_sfu
 UNIT_TOP_cmac          := ils_cmac
 UNIT_TOP_fma           := ils_fma
@@ -34,6 +35,7 @@ UNIT_TOP_dmem          := ils_dmem
 
 UNIT_PARAMS_           := $(LARGE_PARAMS)
 UNIT_PARAMS_bank_arb   := LANES 16 DMEM_WORDS 1024
+UNIT_PARAMS_bank_arb4  := LANES 4 DMEM_WORDS 1024
 UNIT_PARAMS_fma        := FMT 0 PROD_DELAY 2
 UNIT_PARAMS_vrf        := READ_PORTS 5 WRITE_PORTS 3
 UNIT_PARAMS_pmem       := AXI_DATA_W 512
@@ -54,6 +56,7 @@ UNIT_MACROS_dmem       := fakeram7_256x32
 # hold every pin at two tracks apart on M4 and M5.
 UNIT_UTIL_             := 40
 UNIT_UTIL_bank_arb     := 5
+UNIT_UTIL_bank_arb4    := 20
 UNIT_UTIL_axi_slave    := 25
 UNIT_UTIL_pmem         := 30
 UNIT_UTIL_dmem         := 30

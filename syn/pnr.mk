@@ -10,7 +10,10 @@ PNR_CHECK  := $(abspath syn/pnr_check.py)
 # multiply-accumulate slot are past 40,000 cells, so the core is laid out unit
 # by unit and the slot as its single-precision FMA. The permute unit has
 # about 30,000 cells at four lanes already, so it is laid out at four lanes.
-PNR_UNITS  ?= debug acc lsu dmem bank_arb pmem fetch csr issue axi_slave vrf \
+# The sub-bank arbiter is laid out at four lanes too, because at 16 lanes its
+# ports size the die to twenty times its cells and detailed routing of that
+# die needs more than 7 GB.
+PNR_UNITS  ?= debug acc lsu dmem bank_arb4 pmem fetch csr issue axi_slave vrf \
               sfu permute4 fma
 
 pnr_dir     = $(PNR_BUILD)/$(1)
