@@ -1,4 +1,5 @@
-rtl/ils_axi_slave_checker.sv
+rtl/ils_axi_slave_rd_checker.sv
+rtl/ils_axi_slave_wr_checker.sv
 rtl/ils_bank_arb_checker.sv
 rtl/ils_cmac_checker.sv
 rtl/ils_csr_checker.sv

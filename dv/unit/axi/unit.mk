@@ -28,7 +28,8 @@ AXI_RTL := rtl/ils_pkg.sv \
            rtl/ils_axi_rd_beat.sv \
            rtl/ils_axi_slave.sv \
            rtl/ils_bank_arb_checker.sv \
-           rtl/ils_axi_slave_checker.sv
+           rtl/ils_axi_slave_wr_checker.sv \
+           rtl/ils_axi_slave_rd_checker.sv
 
 AXI_TB := dv/unit/axi/tb.vlt \
           dv/unit/axi/ils_axi_tb_if.sv \
@@ -134,7 +135,10 @@ define axi_lint_config
 	  $(AXI_LINT) $$define --top-module ils_bank_arb_checker \
 	    -GLANES=$(call axi_param,$(1),1) -GDMEM_WORDS=$(call axi_param,$(1),2) \
 	    $(AXI_LINT_RTL) && \
-	  $(AXI_LINT) $$define --top-module ils_axi_slave_checker \
+	  $(AXI_LINT) $$define --top-module ils_axi_slave_wr_checker \
+	    -GLANES=$(call axi_param,$(1),1) -GDMEM_WORDS=$(call axi_param,$(1),2) \
+	    -GAXI_DATA_W=$(call axi_param,$(1),3) $(AXI_LINT_RTL) && \
+	  $(AXI_LINT) $$define --top-module ils_axi_slave_rd_checker \
 	    -GLANES=$(call axi_param,$(1),1) -GDMEM_WORDS=$(call axi_param,$(1),2) \
 	    -GAXI_DATA_W=$(call axi_param,$(1),3) $(AXI_LINT_RTL) || exit 1; \
 	done;

@@ -1,8 +1,8 @@
 // =============================================================================
-// ils_axi_slave_checker.sv : Assertions on the AXI4 slave
+// ils_axi_slave_rd_checker.sv : Assertions on the AXI4 slave read side
 // =============================================================================
 
-module ils_axi_slave_checker
+module ils_axi_slave_rd_checker
   import ils_pkg::*;
   import ils_axi_pkg::*;
 #(
@@ -10,36 +10,22 @@ module ils_axi_slave_checker
   parameter  int unsigned DMEM_WORDS   = 1024,
   parameter  int unsigned AXI_DATA_W   = 512,
   parameter  int unsigned CMD_DEPTH    = 4,
-  parameter  int unsigned W_DEPTH      = 2,
-  parameter  int unsigned B_DEPTH      = 4,
   parameter  int unsigned R_DEPTH      = 5,
   parameter  int unsigned FLIGHT_DEPTH = 4,
   localparam int unsigned ROW_W        = $clog2(DMEM_WORDS / SUB_BANKS),
-  localparam int unsigned FIFOS        = 7
+  localparam int unsigned FIFOS        = 3
 ) (
   input logic clk,
   input logic rst_n,
 
-  // request channels, valid and ready come with the queues below
-  input logic [    AXI_ID_W-1:0] s_axi_awid,
-  input logic [  AXI_ADDR_W-1:0] s_axi_awaddr,
-  input logic [             7:0] s_axi_awlen,
-  input logic [             2:0] s_axi_awsize,
-  input logic [             1:0] s_axi_awburst,
-  input logic [  AXI_DATA_W-1:0] s_axi_wdata,
-  input logic [AXI_DATA_W/8-1:0] s_axi_wstrb,
-  input logic                    s_axi_wlast,
-  input logic [    AXI_ID_W-1:0] s_axi_arid,
-  input logic [  AXI_ADDR_W-1:0] s_axi_araddr,
-  input logic [             7:0] s_axi_arlen,
-  input logic [             2:0] s_axi_arsize,
-  input logic [             1:0] s_axi_arburst,
+  // request channel, valid and ready come with the queues below
+  input logic [  AXI_ID_W-1:0] s_axi_arid,
+  input logic [AXI_ADDR_W-1:0] s_axi_araddr,
+  input logic [           7:0] s_axi_arlen,
+  input logic [           2:0] s_axi_arsize,
+  input logic [           1:0] s_axi_arburst,
 
-  // response channels
-  input logic [  AXI_ID_W-1:0] s_axi_bid,
-  input logic [           1:0] s_axi_bresp,
-  input logic                  s_axi_bvalid,
-  input logic                  s_axi_bready,
+  // response channel
   input logic [  AXI_ID_W-1:0] s_axi_rid,
   input logic [AXI_DATA_W-1:0] s_axi_rdata,
   input logic [           1:0] s_axi_rresp,
@@ -48,77 +34,50 @@ module ils_axi_slave_checker
   input logic                  s_axi_rready,
 
   // arbiter handshakes
-  input logic                               slave_arb_wr_valid,
-  input logic [     ROW_W-1:0]              slave_arb_wr_row,
-  input logic [SUB_BANK_W-1:0]              slave_arb_wr_sub,
-  input logic [     LANES-1:0][        1:0] slave_arb_wr_halves,
-  input logic [     LANES-1:0][VDATA_W-1:0] slave_arb_wr_data,
-  input logic                               arb_slave_wr_ready,
-  input logic                               arb_slave_wr_done,
-  input logic                               slave_arb_rd_valid,
-  input logic [     ROW_W-1:0]              slave_arb_rd_row,
-  input logic [SUB_BANK_W-1:0]              slave_arb_rd_sub,
-  input logic [     LANES-1:0]              slave_arb_rd_lanes,
-  input logic                               arb_slave_rd_ready,
-  input logic                               arb_slave_rd_valid,
+  input logic                  slave_arb_rd_valid,
+  input logic [     ROW_W-1:0] slave_arb_rd_row,
+  input logic [SUB_BANK_W-1:0] slave_arb_rd_sub,
+  input logic [     LANES-1:0] slave_arb_rd_lanes,
+  input logic                  arb_slave_rd_ready,
+  input logic                  arb_slave_rd_valid,
 
   input logic [LANES-1:0][VDATA_W-1:0] arb_slave_rd_data,
 
-  // program memory
+  // program memory, whose requests also carry writes
   input logic debug_host_pmem_en,
   input logic slave_pmem_req,
   input logic slave_pmem_we,
   input logic pmem_read_d,
 
-  // queues: write address, write data, read address, write response,
-  // read data, writes in flight, reads in flight
+  // queues: read address, read data, reads in flight
   input logic [FIFOS-1:0] fifo_in_valid,
   input logic [FIFOS-1:0] fifo_in_ready,
   input logic [FIFOS-1:0] fifo_out_valid,
   input logic [FIFOS-1:0] fifo_out_ready,
 
-  // beat builders, read address queue head and flight entries
-  input logic        wr_burst_active,
-  input logic        wr_beat_valid,
-  input logic        wr_beat_last,
+  // beat builder, read address queue head and flight entries
   input logic        rd_burst_active,
+  input logic        rd_beat_valid,
   input logic        rd_beat_last,
   /* verilator lint_off UNUSEDSIGNAL */
   input axi_cmd_t    ar_fifo_cmd,
   /* verilator lint_on UNUSEDSIGNAL */
   input axi_target_e rd_flight_entry_target,
-  input logic        wr_flight_head_last,
   input logic        rd_flight_head_last,
+  input axi_target_e rd_flight_head_target,
 
-  // completion order and credits
-  input logic                                wr_flight_head_dmem,
-  input axi_target_e                         rd_flight_head_target,
-  input logic                                rd_beat_valid,
-  input logic        [$clog2(B_DEPTH+1)-1:0] b_credit_q,
-  input logic        [$clog2(R_DEPTH+1)-1:0] r_credit_q
+  // read buffer credits
+  input logic [$clog2(R_DEPTH+1)-1:0] r_credit_q
 );
 
-  localparam int unsigned FIFO_AW = 0;
-  localparam int unsigned FIFO_W = 1;
-  localparam int unsigned FIFO_AR = 2;
-  localparam int unsigned FIFO_B = 3;
-  localparam int unsigned FIFO_R = 4;
-  localparam int unsigned FIFO_WR_FLIGHT = 5;
-  localparam int unsigned FIFO_RD_FLIGHT = 6;
+  localparam int unsigned FIFO_AR = 0;
+  localparam int unsigned FIFO_R = 1;
+  localparam int unsigned FIFO_RD_FLIGHT = 2;
 
-  localparam int unsigned FIFO_DEPTH[FIFOS] = '{
-    CMD_DEPTH,
-    W_DEPTH,
-    CMD_DEPTH,
-    B_DEPTH,
-    R_DEPTH,
-    FLIGHT_DEPTH,
-    FLIGHT_DEPTH
-  };
+  localparam int unsigned FIFO_DEPTH[FIFOS] = '{CMD_DEPTH, R_DEPTH, FLIGHT_DEPTH};
 
   // queues whose producer holds a credit and must never find them full
-  localparam logic [FIFOS-1:0] FIFO_CREDITED = FIFOS'(
-    (1 << FIFO_B) | (1 << FIFO_R) | (1 << FIFO_WR_FLIGHT) | (1 << FIFO_RD_FLIGHT));
+  localparam logic [FIFOS-1:0] FIFO_CREDITED = FIFOS'((1 << FIFO_R) | (1 << FIFO_RD_FLIGHT));
 
   // ===========================================================================
   // Memory map and burst arithmetic
@@ -130,7 +89,6 @@ module ils_axi_slave_checker
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned WORD_BYTE_W = 3;
   localparam int unsigned PAGE_W = 12;
-  localparam int unsigned LEDGER_DEPTH = 8;
   localparam logic [AXI_ADDR_W-1:0] DMEM_BYTES = AXI_ADDR_W'(LANES * DMEM_WORDS * VDATA_W / 8);
 
   typedef enum logic [1:0] {
@@ -197,39 +155,18 @@ module ils_axi_slave_checker
 
   logic        started_q;
   logic        pmem_en_q;
-  int unsigned open_bursts_q;
-  int unsigned dmem_writes_q;
-  int unsigned dones_q;
-  int unsigned fifo_count_q      [FIFOS];
-  logic        burst_start;
-  logic        b_push;
-  logic        dmem_write_take;
-  logic        dmem_write_retire;
-
-  always_comb begin
-    burst_start = fifo_out_valid[FIFO_AW] && fifo_out_ready[FIFO_AW];
-    b_push = fifo_in_valid[FIFO_B] && fifo_in_ready[FIFO_B];
-    dmem_write_take = slave_arb_wr_valid && arb_slave_wr_ready;
-    dmem_write_retire = fifo_out_valid[FIFO_WR_FLIGHT] && fifo_out_ready[FIFO_WR_FLIGHT]
-                        && wr_flight_head_dmem;
-  end
+  int unsigned fifo_count_q[FIFOS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      started_q     <= 1'b0;
-      pmem_en_q     <= 1'b0;
-      open_bursts_q <= 0;
-      dmem_writes_q <= 0;
-      dones_q       <= 0;
+      started_q <= 1'b0;
+      pmem_en_q <= 1'b0;
       for (int fifo = 0; fifo < FIFOS; fifo++) begin
         fifo_count_q[fifo] <= 0;
       end
     end else begin
-      started_q     <= 1'b1;
-      pmem_en_q     <= debug_host_pmem_en;
-      open_bursts_q <= open_bursts_q + (burst_start ? 1 : 0) - (b_push ? 1 : 0);
-      dmem_writes_q <= dmem_writes_q + (dmem_write_take ? 1 : 0) - (arb_slave_wr_done ? 1 : 0);
-      dones_q       <= dones_q + (arb_slave_wr_done ? 1 : 0) - (dmem_write_retire ? 1 : 0);
+      started_q <= 1'b1;
+      pmem_en_q <= debug_host_pmem_en;
       for (int fifo = 0; fifo < FIFOS; fifo++) begin
         fifo_count_q[fifo] <= fifo_count_q[fifo]
                               + ((fifo_in_valid[fifo] && fifo_in_ready[fifo]) ? 1 : 0)
@@ -247,42 +184,13 @@ module ils_axi_slave_checker
   // flops no edge, so the simulator resets them only at the first clock.
   a_reset_quiet :
   assert property (@(posedge clk)
-    ##1 !rst_n |-> !fifo_in_ready[FIFO_AW] && !fifo_in_ready[FIFO_W] && !fifo_in_ready[FIFO_AR]
-                   && !s_axi_bvalid && !s_axi_rvalid
-                   && !slave_arb_wr_valid && !slave_arb_rd_valid && !slave_pmem_req)
-  else $error("ready or valid high in reset");
+    ##1 !rst_n |-> !fifo_in_ready[FIFO_AR] && !s_axi_rvalid && !slave_arb_rd_valid
+                   && !slave_pmem_req)
+  else $error("read ready, valid or program memory request high in reset");
 
   // ===========================================================================
-  // Request channels
+  // Request channel
   // ===========================================================================
-
-  a_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    fifo_in_valid[FIFO_AW] && !fifo_in_ready[FIFO_AW] |=> fifo_in_valid[FIFO_AW]
-      && $stable(
-    s_axi_awid
-  ) && $stable(
-    s_axi_awaddr
-  ) && $stable(
-    s_axi_awlen
-  ) && $stable(
-    s_axi_awsize
-  ) && $stable(
-    s_axi_awburst
-  ))
-  else $error("write address changed before AWREADY");
-
-  a_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    fifo_in_valid[FIFO_W] && !fifo_in_ready[FIFO_W] |=> fifo_in_valid[FIFO_W]
-      && $stable(
-    s_axi_wdata
-  ) && $stable(
-    s_axi_wstrb
-  ) && $stable(
-    s_axi_wlast
-  ))
-  else $error("write data changed before WREADY");
 
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -301,18 +209,8 @@ module ils_axi_slave_checker
   else $error("read address changed before ARREADY");
 
   // ===========================================================================
-  // Response channels
+  // Response channel
   // ===========================================================================
-
-  a_b_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid
-      && $stable(
-    s_axi_bid
-  ) && $stable(
-    s_axi_bresp
-  ))
-  else $error("write response changed before BREADY");
 
   a_r_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -332,20 +230,6 @@ module ils_axi_slave_checker
   // Arbiter handshakes
   // ===========================================================================
 
-  a_arb_write_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    slave_arb_wr_valid && !arb_slave_wr_ready |=> slave_arb_wr_valid
-      && $stable(
-    slave_arb_wr_row
-  ) && $stable(
-    slave_arb_wr_sub
-  ) && $stable(
-    slave_arb_wr_halves
-  ) && $stable(
-    slave_arb_wr_data
-  ))
-  else $error("offered write beat changed before it was taken");
-
   a_arb_read_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     slave_arb_rd_valid && !arb_slave_rd_ready |=> slave_arb_rd_valid
@@ -358,27 +242,17 @@ module ils_axi_slave_checker
   ))
   else $error("offered read beat changed before it was taken");
 
-  a_write_done_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) arb_slave_wr_done |-> dmem_writes_q != 0)
-  else $error("write done with no data memory write outstanding");
-
   a_read_data_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
     arb_slave_rd_valid |-> fifo_out_valid[FIFO_RD_FLIGHT]
       && (rd_flight_head_target == TARGET_DMEM))
   else $error("data memory read data arrived for another beat");
 
-  // The slave keeps no count of early done pulses, so each must find its
-  // data memory beat at the head of the writes in flight.
-  a_write_done_head :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    arb_slave_wr_done |-> fifo_out_valid[FIFO_WR_FLIGHT] && wr_flight_head_dmem)
-  else $error("write done with no data memory write at the head");
-
   // ===========================================================================
   // Program memory
   // ===========================================================================
 
+  // The request check covers program memory writes as well as reads
   a_pmem_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) slave_pmem_req |-> pmem_en_q)
   else $error("program memory request without host access");
@@ -398,26 +272,25 @@ module ils_axi_slave_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       started_q |-> (fifo_in_ready[fifo] == (fifo_count_q[fifo] != FIFO_DEPTH[fifo]))
                     && (fifo_out_valid[fifo] == (fifo_count_q[fifo] != 0)))
-    else $error("queue %0d flags disagree with occupancy %0d", fifo, fifo_count_q[fifo]);
+    else $error("read queue %0d flags disagree with occupancy %0d", fifo, fifo_count_q[fifo]);
 
     a_fifo_bound :
     assert property (@(posedge clk) disable iff (!rst_n) fifo_count_q[fifo] <= FIFO_DEPTH[fifo])
-    else $error("queue %0d over its depth", fifo);
+    else $error("read queue %0d over its depth", fifo);
 
     if (FIFO_CREDITED[fifo]) begin : g_credited
       a_fifo_room :
       assert property (@(posedge clk) disable iff (!rst_n)
         fifo_in_valid[fifo] |-> fifo_in_ready[fifo])
-      else $error("queue %0d full when its producer holds a credit", fifo);
+      else $error("read queue %0d full when its producer holds a credit", fifo);
     end
   end
 
   // ===========================================================================
   // Response order
   // ===========================================================================
-  // Bursts the host has issued and not yet seen answered, oldest first. A
-  // write burst is answered once its address and all its data are in, and
-  // read beats carry the id of the oldest open read and end on its length.
+  // Bursts the host has issued and not yet seen answered, oldest first. Read
+  // beats carry the id of the oldest open read and end on its length.
 
   localparam int unsigned ORDER_DEPTH = 16;
   localparam int unsigned ORDER_PTR_W = $clog2(ORDER_DEPTH);
@@ -475,58 +348,26 @@ module ils_axi_slave_checker
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  order_entry_t [ORDER_DEPTH-1:0] write_order_q;
   order_entry_t [ORDER_DEPTH-1:0] read_order_q;
-  logic         [ORDER_PTR_W-1:0] write_head_q;
-  logic         [ORDER_PTR_W-1:0] write_tail_q;
   logic         [ORDER_PTR_W-1:0] read_head_q;
   logic         [ORDER_PTR_W-1:0] read_tail_q;
-  int unsigned                    write_open_q;
   int unsigned                    read_open_q;
-  int unsigned                    data_bursts_q;
-  int unsigned                    write_beats_q;
-  int unsigned                    dmem_beats_q;
   logic         [            7:0] read_beat_q;
-  logic                           aw_take;
-  logic                           w_take;
   logic                           ar_take;
-  logic                           b_take;
   logic                           r_take;
 
   always_comb begin
-    aw_take = fifo_in_valid[FIFO_AW] && fifo_in_ready[FIFO_AW];
-    w_take  = fifo_in_valid[FIFO_W] && fifo_in_ready[FIFO_W];
     ar_take = fifo_in_valid[FIFO_AR] && fifo_in_ready[FIFO_AR];
-    b_take  = s_axi_bvalid && s_axi_bready;
     r_take  = s_axi_rvalid && s_axi_rready;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_head_q  <= '0;
-      write_tail_q  <= '0;
-      read_head_q   <= '0;
-      read_tail_q   <= '0;
-      write_open_q  <= 0;
-      read_open_q   <= 0;
-      data_bursts_q <= 0;
-      write_beats_q <= 0;
-      dmem_beats_q  <= 0;
-      read_beat_q   <= '0;
+      read_head_q <= '0;
+      read_tail_q <= '0;
+      read_open_q <= 0;
+      read_beat_q <= '0;
     end else begin
-      if (aw_take) begin
-        write_order_q[write_tail_q] <= '{
-          id: s_axi_awid,
-          addr: s_axi_awaddr,
-          len: s_axi_awlen,
-          size: s_axi_awsize,
-          burst: s_axi_awburst
-        };
-        write_tail_q <= write_tail_q + 1'b1;
-      end
-      if (b_take) begin
-        write_head_q <= write_head_q + 1'b1;
-      end
       if (ar_take) begin
         read_order_q[read_tail_q] <= '{
           id: s_axi_arid,
@@ -543,23 +384,9 @@ module ils_axi_slave_checker
           read_head_q <= read_head_q + 1'b1;
         end
       end
-      write_open_q  <= write_open_q + (aw_take ? 1 : 0) - (b_take ? 1 : 0);
-      read_open_q   <= read_open_q + (ar_take ? 1 : 0) - ((r_take && s_axi_rlast) ? 1 : 0);
-      data_bursts_q <= data_bursts_q + ((w_take && s_axi_wlast) ? 1 : 0) - (b_take ? 1 : 0);
-      write_beats_q <= write_beats_q + (w_take ? 1 : 0);
-      dmem_beats_q  <= dmem_beats_q + (dmem_write_take ? 1 : 0);
+      read_open_q <= read_open_q + (ar_take ? 1 : 0) - ((r_take && s_axi_rlast) ? 1 : 0);
     end
   end
-
-  a_b_request :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s_axi_bvalid |-> (write_open_q != 0) && (data_bursts_q != 0))
-  else $error("write response before its address and last data beat");
-
-  a_b_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s_axi_bvalid |-> s_axi_bid == write_order_q[write_head_q].id)
-  else $error("write response id out of request order");
 
   a_r_request :
   assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid |-> read_open_q != 0)
@@ -571,21 +398,9 @@ module ils_axi_slave_checker
       && (s_axi_rlast == (read_beat_q == read_order_q[read_head_q].len)))
   else $error("read beat out of request order or length");
 
-  a_dmem_beats :
-  assert property (@(posedge clk) disable iff (!rst_n) dmem_beats_q <= write_beats_q)
-  else $error("more data memory writes than write beats accepted");
-
   a_order_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (write_open_q < ORDER_DEPTH) && (read_open_q < ORDER_DEPTH) && (data_bursts_q < ORDER_DEPTH))
-  else $error("more bursts open than the order record holds");
-
-  // Write data may lead its address or trail it, by a bounded number of bursts
-  a_ledger_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (write_open_q <= data_bursts_q + LEDGER_DEPTH) && (data_bursts_q <= write_open_q + LEDGER_DEPTH))
-  else
-    $error("write address and data channels %0d and %0d bursts apart", write_open_q, data_bursts_q);
+  assert property (@(posedge clk) disable iff (!rst_n) read_open_q < ORDER_DEPTH)
+  else $error("more read bursts open than the order record holds");
 
   // ===========================================================================
   // Credits
@@ -597,96 +412,59 @@ module ils_axi_slave_checker
                    + fifo_count_q[FIFO_R]) == R_DEPTH)
   else $error("read buffer credit lost");
 
-  a_write_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    started_q |-> (int'(b_credit_q) + open_bursts_q + fifo_count_q[FIFO_B]) == B_DEPTH)
-  else $error("write response credit lost");
-
-  a_write_retire :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    dmem_write_retire |-> (dones_q != 0) || arb_slave_wr_done)
-  else $error("data memory write retired before it was done");
-
   // ===========================================================================
   // Reset state
   // ===========================================================================
 
   a_reset_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !started_q |-> !wr_burst_active && !wr_beat_valid && !rd_burst_active && !rd_beat_valid
-                   && !arb_slave_rd_valid && !slave_pmem_req && !pmem_read_d
-                   && (write_open_q == 0) && (read_open_q == 0))
-  else $error("slave not idle in the first cycle after reset");
+    !started_q |-> !rd_burst_active && !rd_beat_valid && !arb_slave_rd_valid && !slave_pmem_req
+                   && !pmem_read_d && (read_open_q == 0))
+  else $error("read side not idle in the first cycle after reset");
 
   // ===========================================================================
   // Open bursts and open tails
   // ===========================================================================
   // Every open burst sits, oldest first, in exactly one place: its address in
   // the address queue, its beats in the sequencer, or its last beat at the
-  // head, in flight, or in the response or read data queue.
+  // head, in flight, or in the read data queue.
 
-  int unsigned write_last_flight_q;
   int unsigned read_last_flight_q;
   int unsigned read_last_buffer_q;
-  logic        write_taken_last_q;
   logic        read_taken_last_q;
-  int unsigned write_bursts;
   int unsigned read_bursts;
-  logic        write_tail_last;
   logic        read_tail_last;
-  logic        wr_take;
   logic        rd_take;
-  logic        wr_flight_pop;
   logic        rd_flight_pop;
 
   always_comb begin
-    wr_take = fifo_in_valid[FIFO_WR_FLIGHT];
     rd_take = fifo_in_valid[FIFO_RD_FLIGHT];
-    wr_flight_pop = fifo_out_valid[FIFO_WR_FLIGHT] && fifo_out_ready[FIFO_WR_FLIGHT];
     rd_flight_pop = fifo_out_valid[FIFO_RD_FLIGHT] && fifo_out_ready[FIFO_RD_FLIGHT];
-    write_bursts    = write_last_flight_q + ((wr_beat_valid && wr_beat_last) ? 1 : 0)
-                      + (wr_burst_active ? 1 : 0) + fifo_count_q[FIFO_B] + fifo_count_q[FIFO_AW];
-    read_bursts     = read_last_buffer_q + read_last_flight_q
-                      + ((rd_beat_valid && rd_beat_last) ? 1 : 0) + (rd_burst_active ? 1 : 0)
-                      + fifo_count_q[FIFO_AR];
-    write_tail_last = wr_beat_valid ? wr_beat_last : write_taken_last_q;
+    read_bursts    = read_last_buffer_q + read_last_flight_q
+                     + ((rd_beat_valid && rd_beat_last) ? 1 : 0) + (rd_burst_active ? 1 : 0)
+                     + fifo_count_q[FIFO_AR];
     read_tail_last = rd_beat_valid ? rd_beat_last : read_taken_last_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_last_flight_q <= 0;
-      read_last_flight_q  <= 0;
-      read_last_buffer_q  <= 0;
-      write_taken_last_q  <= 1'b1;
-      read_taken_last_q   <= 1'b1;
+      read_last_flight_q <= 0;
+      read_last_buffer_q <= 0;
+      read_taken_last_q  <= 1'b1;
     end else begin
-      write_last_flight_q <= write_last_flight_q + ((wr_take && wr_beat_last) ? 1 : 0)
-                             - ((wr_flight_pop && wr_flight_head_last) ? 1 : 0);
-      read_last_flight_q  <= read_last_flight_q + ((rd_take && rd_beat_last) ? 1 : 0)
-                             - ((rd_flight_pop && rd_flight_head_last) ? 1 : 0);
-      read_last_buffer_q  <= read_last_buffer_q + ((rd_flight_pop && rd_flight_head_last) ? 1 : 0)
-                             - ((r_take && s_axi_rlast) ? 1 : 0);
-      if (wr_take) begin
-        write_taken_last_q <= wr_beat_last;
-      end
+      read_last_flight_q <= read_last_flight_q + ((rd_take && rd_beat_last) ? 1 : 0)
+                            - ((rd_flight_pop && rd_flight_head_last) ? 1 : 0);
+      read_last_buffer_q <= read_last_buffer_q + ((rd_flight_pop && rd_flight_head_last) ? 1 : 0)
+                            - ((r_take && s_axi_rlast) ? 1 : 0);
       if (rd_take) begin
         read_taken_last_q <= rd_beat_last;
       end
     end
   end
 
-  a_write_open_bursts :
-  assert property (@(posedge clk) disable iff (!rst_n) write_bursts == write_open_q)
-  else $error("%0d write bursts held in the slave, %0d open", write_bursts, write_open_q);
-
   a_read_open_bursts :
   assert property (@(posedge clk) disable iff (!rst_n) read_bursts == read_open_q)
   else $error("%0d read bursts held in the slave, %0d open", read_bursts, read_open_q);
-
-  a_write_open_tail :
-  assert property (@(posedge clk) disable iff (!rst_n) !write_tail_last |-> wr_burst_active)
-  else $error("write burst left unfinished by its sequencer");
 
   a_read_open_tail :
   assert property (@(posedge clk) disable iff (!rst_n) !read_tail_last |-> rd_burst_active)
@@ -754,179 +532,14 @@ module ils_axi_slave_checker
   else $error("illegal burst in the read address queue");
 
   // ===========================================================================
-  // Write beat accounting
-  // ===========================================================================
-  // Accepted write beats wait here, in order, until the slave takes them.
-  // Each is paired with its burst address by burst count, then checked
-  // against the beat the slave hands to the arbiter.
-
-  localparam int unsigned TRACK_DEPTH = 8;
-  localparam int unsigned TRACK_PTR_W = $clog2(TRACK_DEPTH);
-
-  typedef struct packed {
-    logic [AXI_DATA_W-1:0]  data;
-    logic [BUS_BYTES-1:0]   strb;
-    logic [ORDER_PTR_W-1:0] burst;
-    logic [7:0]             beat;
-  } write_track_t;
-
-  write_track_t [TRACK_DEPTH-1:0]      write_track_q;
-  logic         [TRACK_PTR_W-1:0]      write_track_head_q;
-  int unsigned                         write_track_count_q;
-  logic         [ORDER_PTR_W-1:0]      w_burst_q;
-  logic         [            7:0]      w_beat_q;
-  logic         [ORDER_DEPTH-1:0]      write_taken_q;
-  logic         [ORDER_DEPTH-1:0]      write_decerr_q;
-  logic         [ORDER_DEPTH-1:0]      write_partial_q;
-  logic         [ORDER_DEPTH-1:0]      write_dmem_only_q;
-  int unsigned                         write_mark_q        [ORDER_DEPTH];
-  int unsigned                         done_total_q;
-
-  write_track_t                        write_head;
-  order_entry_t                        write_burst;
-  logic                                write_known;
-  logic         [ AXI_ADDR_W-1:0]      write_addr;
-  region_e                             write_region;
-  logic         [  BUS_BYTES-1:0]      write_strobe;
-  logic                                write_partial;
-  logic         [      LANES-1:0][1:0] write_halves;
-  logic                                write_expected;
-  logic                                write_place_ok;
-  logic                                write_last;
-  logic                                write_b_ok;
-
-  always_comb begin
-    write_head = write_track_q[write_track_head_q];
-    write_burst = write_order_q[write_head.burst];
-    write_known  = (write_track_count_q != 0)
-                   && (32'(ORDER_PTR_W'(write_head.burst - write_head_q)) < write_open_q);
-    write_addr = beat_address(write_burst, write_head.beat);
-    write_region = region_of(write_addr);
-    write_strobe = write_head.strb & active_lanes(write_addr, write_burst.size);
-    write_last = write_head.beat == write_burst.len;
-
-    // whole 32-bit units of the beat's lane group
-    write_partial = 1'b0;
-    write_halves = '0;
-    for (int unit = 0; unit < 2 * BEAT_LANES; unit++) begin
-      automatic int lane = int'(lane_base(write_addr)) + unit / 2;
-      write_halves[lane][unit%2] = (write_region == REGION_DMEM) && (&write_strobe[4*unit+:4]);
-      write_partial |= (write_region == REGION_DMEM) && (|write_strobe[4*unit+:4])
-                       && !(&write_strobe[4*unit+:4]);
-    end
-    write_expected = write_halves != '0;
-
-    write_place_ok = (write_region == REGION_DMEM) && (slave_arb_wr_halves == write_halves)
-                     && (slave_arb_wr_row == row_of(write_addr)) &&
-      (slave_arb_wr_sub == sub_of(write_addr));
-    for (int unit = 0; unit < 2 * BEAT_LANES; unit++) begin
-      automatic int lane = int'(lane_base(write_addr)) + unit / 2;
-      if (write_halves[lane][unit%2]) begin
-        write_place_ok &= slave_arb_wr_data[lane][HALF_W*(unit%2)+:HALF_W]
-                          == write_head.data[HALF_W*unit+:HALF_W];
-      end
-    end
-
-    // response of the oldest open write burst
-    write_b_ok = write_taken_q[write_head_q]
-                 && (int'(done_total_q - write_mark_q[write_head_q]) >= 0);
-    if (write_decerr_q[write_head_q]) begin
-      write_b_ok &= s_axi_bresp == RESP_DECERR;
-    end else if (write_dmem_only_q[write_head_q]) begin
-      write_b_ok &= s_axi_bresp == (write_partial_q[write_head_q] ? RESP_SLVERR : RESP_OKAY);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_track_head_q  <= '0;
-      write_track_count_q <= 0;
-      w_burst_q           <= '0;
-      w_beat_q            <= '0;
-      write_taken_q       <= '0;
-      write_decerr_q      <= '0;
-      write_partial_q     <= '0;
-      write_dmem_only_q   <= '0;
-      done_total_q        <= 0;
-    end else begin
-      if (w_take) begin
-        write_track_q[TRACK_PTR_W'(write_track_head_q+write_track_count_q)] <= '{
-          data: s_axi_wdata,
-          strb: s_axi_wstrb,
-          burst: w_burst_q,
-          beat: w_beat_q
-        };
-        w_beat_q <= s_axi_wlast ? '0 : w_beat_q + 1'b1;
-        if (s_axi_wlast) begin
-          w_burst_q <= w_burst_q + 1'b1;
-        end
-      end
-      if (wr_take) begin
-        write_track_head_q <= write_track_head_q + 1'b1;
-      end
-      write_track_count_q <= write_track_count_q + (w_take ? 1 : 0) - (wr_take ? 1 : 0);
-
-      if (aw_take) begin
-        write_taken_q[write_tail_q]     <= 1'b0;
-        write_decerr_q[write_tail_q]    <= 1'b0;
-        write_partial_q[write_tail_q]   <= 1'b0;
-        write_dmem_only_q[write_tail_q] <= 1'b1;
-      end
-      if (wr_take) begin
-        if (write_last) begin
-          write_taken_q[write_head.burst] <= 1'b1;
-          write_mark_q[write_head.burst]  <= dmem_beats_q + (dmem_write_take ? 1 : 0);
-        end
-        if (write_region == REGION_DECERR) begin
-          write_decerr_q[write_head.burst] <= 1'b1;
-        end
-        if (write_partial) begin
-          write_partial_q[write_head.burst] <= 1'b1;
-        end
-        if (write_region != REGION_DMEM) begin
-          write_dmem_only_q[write_head.burst] <= 1'b0;
-        end
-      end
-      done_total_q <= done_total_q + (arb_slave_wr_done ? 1 : 0);
-    end
-  end
-
-  a_write_track_room :
-  assert property (@(posedge clk) disable iff (!rst_n) write_track_count_q <= TRACK_DEPTH)
-  else $error("more write beats accepted and not taken than the record holds");
-
-  a_write_beat_source :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_take |-> write_known)
-  else $error("write beat taken with no accepted beat and burst address");
-
-  a_write_beat_granted :
-  assert property (@(posedge clk) disable iff (!rst_n) dmem_write_take |-> wr_take)
-  else $error("data memory write granted for a beat the slave did not take");
-
-  a_write_beat_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    wr_take && write_expected |-> dmem_write_take)
-  else $error("write beat with whole units in data memory taken without a sub-bank write");
-
-  a_write_beat_place :
-  assert property (@(posedge clk) disable iff (!rst_n) dmem_write_take |-> write_place_ok)
-  else
-    $error(
-      "sub-bank write at the wrong place, halves or data for beat %0d at 0x%08x",
-      write_head.beat,
-      write_addr
-    );
-
-  a_write_b_after_beats :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axi_bvalid |-> write_b_ok)
-  else $error("write response before every beat was written, or with the wrong response");
-
-  // ===========================================================================
   // Read data
   // ===========================================================================
   // Read beats are checked twice in request order: when the slave takes a
   // beat, against the sub-bank read it asks for, and when the beat is
   // presented on R, against the data the sub-banks returned for it.
+
+  localparam int unsigned TRACK_DEPTH = 8;
+  localparam int unsigned TRACK_PTR_W = $clog2(TRACK_DEPTH);
 
   typedef logic [LANES-1:0][VDATA_W-1:0] lane_data_t;
 
@@ -1039,104 +652,50 @@ module ils_axi_slave_checker
   assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid |-> r_data_ok)
   else $error("read beat %0d at 0x%08x with the wrong data or response", read_beat_q, r_addr);
 
-
 endmodule
 
-bind ils_axi_slave ils_axi_slave_checker #(
+bind ils_axi_slave ils_axi_slave_rd_checker #(
   .LANES       (LANES),
   .DMEM_WORDS  (DMEM_WORDS),
   .AXI_DATA_W  (AXI_DATA_W),
   .CMD_DEPTH   (CMD_DEPTH),
-  .W_DEPTH     (W_DEPTH),
-  .B_DEPTH     (B_DEPTH),
   .R_DEPTH     (R_DEPTH),
   .FLIGHT_DEPTH(FLIGHT_DEPTH)
-) u_checker (
-  .clk(clk),
-  .rst_n(rst_n),
-  .s_axi_awid(s_axi_awid),
-  .s_axi_awaddr(s_axi_awaddr),
-  .s_axi_awlen(s_axi_awlen),
-  .s_axi_awsize(s_axi_awsize),
-  .s_axi_awburst(s_axi_awburst),
-  .s_axi_wdata(s_axi_wdata),
-  .s_axi_wstrb(s_axi_wstrb),
-  .s_axi_wlast(s_axi_wlast),
-  .s_axi_arid(s_axi_arid),
-  .s_axi_araddr(s_axi_araddr),
-  .s_axi_arlen(s_axi_arlen),
-  .s_axi_arsize(s_axi_arsize),
-  .s_axi_arburst(s_axi_arburst),
-  .s_axi_bid(s_axi_bid),
-  .s_axi_bresp(s_axi_bresp),
-  .s_axi_bvalid(s_axi_bvalid),
-  .s_axi_bready(s_axi_bready),
-  .s_axi_rid(s_axi_rid),
-  .s_axi_rdata(s_axi_rdata),
-  .s_axi_rresp(s_axi_rresp),
-  .s_axi_rlast(s_axi_rlast),
-  .s_axi_rvalid(s_axi_rvalid),
-  .s_axi_rready(s_axi_rready),
-  .slave_arb_wr_valid(slave_arb_wr_valid),
-  .slave_arb_wr_row(slave_arb_wr_row),
-  .slave_arb_wr_sub(slave_arb_wr_sub),
-  .slave_arb_wr_halves(slave_arb_wr_halves),
-  .slave_arb_wr_data(slave_arb_wr_data),
-  .arb_slave_wr_ready(arb_slave_wr_ready),
-  .arb_slave_wr_done(arb_slave_wr_done),
-  .slave_arb_rd_valid(slave_arb_rd_valid),
-  .slave_arb_rd_row(slave_arb_rd_row),
-  .slave_arb_rd_sub(slave_arb_rd_sub),
-  .slave_arb_rd_lanes(slave_arb_rd_lanes),
-  .arb_slave_rd_ready(arb_slave_rd_ready),
-  .arb_slave_rd_valid(arb_slave_rd_valid),
-  .arb_slave_rd_data(arb_slave_rd_data),
-  .debug_host_pmem_en(debug_host_pmem_en),
-  .slave_pmem_req(slave_pmem_req),
-  .slave_pmem_we(slave_pmem_we),
-  .pmem_read_d(pmem_read_d),
-  .fifo_in_valid({
-    rd_take, wr_take, rd_flight_pop, b_push, s_axi_arvalid, s_axi_wvalid, s_axi_awvalid
-  }),
-  .fifo_in_ready({
-    rd_flight_ready,
-    wr_flight_ready,
-    r_fifo_ready,
-    b_fifo_ready,
-    s_axi_arready,
-    s_axi_wready,
-    s_axi_awready
-  }),
-  .fifo_out_valid({
-    rd_flight_valid,
-    wr_flight_valid,
-    s_axi_rvalid,
-    s_axi_bvalid,
-    ar_fifo_valid,
-    w_fifo_valid,
-    aw_fifo_valid
-  }),
-  .fifo_out_ready({
-    rd_flight_pop,
-    wr_flight_pop,
-    s_axi_rready,
-    s_axi_bready,
-    ar_fifo_ready,
-    w_fifo_ready,
-    aw_fifo_ready
-  }),
-  .wr_burst_active(u_wr_beat.burst_active),
-  .wr_beat_valid(wr_beat_valid),
-  .wr_beat_last(wr_beat_last),
-  .rd_burst_active(u_rd_beat.burst_active),
-  .rd_beat_last(rd_beat_last),
-  .ar_fifo_cmd(ar_fifo_cmd),
+) u_rd_checker (
+  .clk                   (clk),
+  .rst_n                 (rst_n),
+  .s_axi_arid            (s_axi_arid),
+  .s_axi_araddr          (s_axi_araddr),
+  .s_axi_arlen           (s_axi_arlen),
+  .s_axi_arsize          (s_axi_arsize),
+  .s_axi_arburst         (s_axi_arburst),
+  .s_axi_rid             (s_axi_rid),
+  .s_axi_rdata           (s_axi_rdata),
+  .s_axi_rresp           (s_axi_rresp),
+  .s_axi_rlast           (s_axi_rlast),
+  .s_axi_rvalid          (s_axi_rvalid),
+  .s_axi_rready          (s_axi_rready),
+  .slave_arb_rd_valid    (slave_arb_rd_valid),
+  .slave_arb_rd_row      (slave_arb_rd_row),
+  .slave_arb_rd_sub      (slave_arb_rd_sub),
+  .slave_arb_rd_lanes    (slave_arb_rd_lanes),
+  .arb_slave_rd_ready    (arb_slave_rd_ready),
+  .arb_slave_rd_valid    (arb_slave_rd_valid),
+  .arb_slave_rd_data     (arb_slave_rd_data),
+  .debug_host_pmem_en    (debug_host_pmem_en),
+  .slave_pmem_req        (slave_pmem_req),
+  .slave_pmem_we         (slave_pmem_we),
+  .pmem_read_d           (pmem_read_d),
+  .fifo_in_valid         ({rd_take, rd_flight_pop, s_axi_arvalid}),
+  .fifo_in_ready         ({rd_flight_ready, r_fifo_ready, s_axi_arready}),
+  .fifo_out_valid        ({rd_flight_valid, s_axi_rvalid, ar_fifo_valid}),
+  .fifo_out_ready        ({rd_flight_pop, s_axi_rready, ar_fifo_ready}),
+  .rd_burst_active       (u_rd_beat.burst_active),
+  .rd_beat_valid         (rd_beat_valid),
+  .rd_beat_last          (rd_beat_last),
+  .ar_fifo_cmd           (ar_fifo_cmd),
   .rd_flight_entry_target(rd_flight_entry.target),
-  .wr_flight_head_last(wr_flight_head.last),
-  .rd_flight_head_last(rd_flight_head.last),
-  .wr_flight_head_dmem(wr_flight_head.dmem),
-  .rd_flight_head_target(rd_flight_head.target),
-  .rd_beat_valid(rd_beat_valid),
-  .b_credit_q(b_credit_q),
-  .r_credit_q(r_credit_q)
+  .rd_flight_head_last   (rd_flight_head.last),
+  .rd_flight_head_target (rd_flight_head.target),
+  .r_credit_q            (r_credit_q)
 );
