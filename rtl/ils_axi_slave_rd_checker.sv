@@ -59,6 +59,7 @@ module ils_axi_slave_rd_checker
   input logic        rd_burst_active,
   input logic        rd_beat_valid,
   input logic        rd_beat_last,
+  // the id of the queued command is not checked
   /* verilator lint_off UNUSEDSIGNAL */
   input axi_cmd_t    ar_fifo_cmd,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -303,6 +304,7 @@ module ils_axi_slave_rd_checker
     logic [1:0]            burst;
   } order_entry_t;
 
+  // The burst helpers read only some fields and address bits
   /* verilator lint_off UNUSEDSIGNAL */
 
   // Address of beat n of a burst

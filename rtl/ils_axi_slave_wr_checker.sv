@@ -290,6 +290,7 @@ module ils_axi_slave_wr_checker
     logic [1:0]            burst;
   } order_entry_t;
 
+  // The burst helpers read only some fields and address bits
   /* verilator lint_off UNUSEDSIGNAL */
 
   // Address of beat n of a burst
