@@ -10,6 +10,7 @@ PYTHON    ?= python3
 FLOW_HOME ?= /opt/orfs/flow
 
 RTL_F     := rtl/ils_vdsp.f
+CHECK_F   := rtl/ils_vdsp_checkers.f
 TOP       := ils_vdsp
 
 # build parameter sets
@@ -25,7 +26,7 @@ all: ci
 ci: lint elab test
 
 help:
-	@echo "make lint   Verilator -Wall and slang on each build"
+	@echo "make lint   Verilator -Wall and slang on each build, alone and with the checkers"
 	@echo "make elab   Yosys elaboration checks on each build"
 	@echo "make test   unit and top-level tests"
 	@echo "make test-gates  gate-level test of the small build, not in CI"
@@ -34,10 +35,17 @@ help:
 # Lint
 # =============================================================================
 
-LINT_BUILDS := large small formal
+LINT_BUILDS  := large small formal
+LINT_TARGETS := $(foreach tool,verilator slang checkers-verilator checkers-slang, \
+                  $(addprefix lint-$(tool)-,$(LINT_BUILDS)))
 
-.PHONY: lint $(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
-lint: $(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
+# The bound checkers are linted with the design, so that their binds resolve.
+# Checker files left out of the list are linted as well.
+LINT_CHECKERS := $(sort $(filter %.sv,$(shell cat $(CHECK_F) 2>/dev/null)) \
+                        $(wildcard rtl/*_checker.sv))
+
+.PHONY: lint $(LINT_TARGETS)
+lint: $(LINT_TARGETS)
 
 $(addprefix lint-verilator-,$(LINT_BUILDS)): lint-verilator-%:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(RTL_F) \
@@ -45,6 +53,14 @@ $(addprefix lint-verilator-,$(LINT_BUILDS)): lint-verilator-%:
 
 $(addprefix lint-slang-,$(LINT_BUILDS)): lint-slang-%:
 	$(SLANG) --top $(TOP) -f $(RTL_F) -Werror \
+	  $(addprefix -G ,$(call params,$*))
+
+$(addprefix lint-checkers-verilator-,$(LINT_BUILDS)): lint-checkers-verilator-%: $(CHECK_F)
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(RTL_F) $(LINT_CHECKERS) \
+	  $(addprefix -G,$(call params,$*))
+
+$(addprefix lint-checkers-slang-,$(LINT_BUILDS)): lint-checkers-slang-%: $(CHECK_F)
+	$(SLANG) --top $(TOP) -f $(RTL_F) $(LINT_CHECKERS) -Werror \
 	  $(addprefix -G ,$(call params,$*))
 
 # =============================================================================
