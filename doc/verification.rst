@@ -67,6 +67,36 @@ the MMSE inversion kernel on 1,024 matrices and checks its accuracy. The
 test lists are in the top-level testbench makefile, one run per test and
 seed.
 
+1.4 Lint
+--------
+
+``make lint`` runs Verilator (``--lint-only -Wall``) and slang (``-Werror``)
+on the large, small and two-lane builds, first on the design alone and then
+on the design with every bound checker. The checkers are linted inside the
+design, so that their binds resolve, and the set is the checker file list
+together with any ``rtl/*_checker.sv`` file left out of it. A warning from
+either tool fails its target. The targets are listed below.
+
+.. table:: Lint targets
+
+   ==================================== ============================================
+   Target                               Sources
+   ==================================== ============================================
+   ``lint-verilator-<build>``           Design file list
+   ``lint-slang-<build>``               Design file list
+   ``lint-checkers-verilator-<build>``  Design file list and bound checkers
+   ``lint-checkers-slang-<build>``      Design file list and bound checkers
+   ==================================== ============================================
+
+The builds are ``large``, ``small`` and ``formal``. The checkers need no
+waiver file at the top level. Their few inline waivers of unused signals
+each carry a reason. The unit lint targets, which lint each unit alone,
+keep their own waiver files.
+
+On the shared eight-core machine at a load average near 20, ``make -j2
+lint`` took 740 s of wall-clock time. The Verilator lint of the large build
+with the checkers took 565 s of it, of which 144 s was CPU time.
+
 2 Coverage
 ==========
 
@@ -298,9 +328,10 @@ state, because ``read_slang`` accepts no SVA sequences.
 
 Every property of the grant bound proof is also a concurrent assertion in
 ``ils_bank_arb_checker``, and every assertion of the slave proofs has a
-concurrent twin in ``ils_axi_slave_checker`` or ``ils_bank_arb_checker``, as
-listed in 4.6. Both checkers bind themselves to the design, so they run in
-the AXI4 unit testbench (``make test-axi``) and in every top-level test.
+concurrent twin in the slave checkers (``ils_axi_slave_wr_checker`` and
+``ils_axi_slave_rd_checker``) or in ``ils_bank_arb_checker``, as listed in
+4.6. The checkers bind themselves to the design, so they run in the AXI4
+unit testbench (``make test-axi``) and in every top-level test.
 
 A proof target fails when ``sby`` is missing, when a property fails, when the
 engine returns no decision, or when the status of the run cannot be read. A
@@ -635,7 +666,12 @@ its own counters. The checkers keep their own counters and a record of
 every open burst, every accepted write beat that the slave has not taken,
 and the data memory read data not yet sent, so each twin applies to every
 beat and burst of a test. Twins named with the arbiter are in
-``ils_bank_arb_checker``, all others in ``ils_axi_slave_checker``.
+``ils_bank_arb_checker``. The others are in ``ils_axi_slave_wr_checker``
+(write address, write data, write response and the sub-bank writes) or in
+``ils_axi_slave_rd_checker`` (read address, read data, the sub-bank reads
+and the program memory port). ``a_reset_quiet``, ``a_reset_idle``,
+``a_order_room`` and the queue twins appear in both, and each copy checks
+the signals and queues of its own side.
 
 .. table:: Slave proof assertions and their concurrent twins
 

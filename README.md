@@ -61,7 +61,8 @@ eqy, Icarus Verilog, Python 3 with NumPy and softfloatpy, and the ASAP7 platform
 flow scripts.
 
 ```
-make lint           # Verilator -Wall and slang on the large, small and two-lane builds
+make lint           # Verilator -Wall and slang on the large, small and two-lane builds,
+                    # on the design alone and with the bound checkers
 make elab           # Yosys elaboration with latch, loop and driver checks
 make test           # unit and top-level tests (COVERAGE=1 adds coverage collection)
 make coverage       # merged line, branch and test-plan coverage of rtl/
@@ -201,9 +202,8 @@ Each line is a failing test, a missed target or a feature not yet built.
 - The top-level testbench drives a falling edge on the port reset, but a
   reset synchronizer flop that starts at zero in simulation gives the units
   behind it no falling edge, so they reset only at the first clock edge.
-  The AXI4 slave checker therefore skips the first clock of its reset check.
-- The AXI4 slave checker is over 1,100 lines and is still to be split into
-  its read and write halves.
+  The AXI4 slave checkers therefore skip the first clock of their reset
+  checks.
 - Where a host update and a core update meet in one cycle, or HALT meets an
   `END`, the tests cannot see the meeting cycle from the ports and accept
   either legal outcome.
