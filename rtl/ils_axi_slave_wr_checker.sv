@@ -1,8 +1,8 @@
 // =============================================================================
-// ils_axi_slave_checker.sv : Assertions on the AXI4 slave
+// ils_axi_slave_wr_checker.sv : Assertions on the AXI4 slave write side
 // =============================================================================
 
-module ils_axi_slave_checker
+module ils_axi_slave_wr_checker
   import ils_pkg::*;
   import ils_axi_pkg::*;
 #(
@@ -12,10 +12,9 @@ module ils_axi_slave_checker
   parameter  int unsigned CMD_DEPTH    = 4,
   parameter  int unsigned W_DEPTH      = 2,
   parameter  int unsigned B_DEPTH      = 4,
-  parameter  int unsigned R_DEPTH      = 5,
   parameter  int unsigned FLIGHT_DEPTH = 4,
   localparam int unsigned ROW_W        = $clog2(DMEM_WORDS / SUB_BANKS),
-  localparam int unsigned FIFOS        = 7
+  localparam int unsigned FIFOS        = 4
 ) (
   input logic clk,
   input logic rst_n,
@@ -29,23 +28,12 @@ module ils_axi_slave_checker
   input logic [  AXI_DATA_W-1:0] s_axi_wdata,
   input logic [AXI_DATA_W/8-1:0] s_axi_wstrb,
   input logic                    s_axi_wlast,
-  input logic [    AXI_ID_W-1:0] s_axi_arid,
-  input logic [  AXI_ADDR_W-1:0] s_axi_araddr,
-  input logic [             7:0] s_axi_arlen,
-  input logic [             2:0] s_axi_arsize,
-  input logic [             1:0] s_axi_arburst,
 
-  // response channels
-  input logic [  AXI_ID_W-1:0] s_axi_bid,
-  input logic [           1:0] s_axi_bresp,
-  input logic                  s_axi_bvalid,
-  input logic                  s_axi_bready,
-  input logic [  AXI_ID_W-1:0] s_axi_rid,
-  input logic [AXI_DATA_W-1:0] s_axi_rdata,
-  input logic [           1:0] s_axi_rresp,
-  input logic                  s_axi_rlast,
-  input logic                  s_axi_rvalid,
-  input logic                  s_axi_rready,
+  // response channel
+  input logic [AXI_ID_W-1:0] s_axi_bid,
+  input logic [         1:0] s_axi_bresp,
+  input logic                s_axi_bvalid,
+  input logic                s_axi_bready,
 
   // arbiter handshakes
   input logic                               slave_arb_wr_valid,
@@ -55,70 +43,33 @@ module ils_axi_slave_checker
   input logic [     LANES-1:0][VDATA_W-1:0] slave_arb_wr_data,
   input logic                               arb_slave_wr_ready,
   input logic                               arb_slave_wr_done,
-  input logic                               slave_arb_rd_valid,
-  input logic [     ROW_W-1:0]              slave_arb_rd_row,
-  input logic [SUB_BANK_W-1:0]              slave_arb_rd_sub,
-  input logic [     LANES-1:0]              slave_arb_rd_lanes,
-  input logic                               arb_slave_rd_ready,
-  input logic                               arb_slave_rd_valid,
 
-  input logic [LANES-1:0][VDATA_W-1:0] arb_slave_rd_data,
-
-  // program memory
-  input logic debug_host_pmem_en,
-  input logic slave_pmem_req,
-  input logic slave_pmem_we,
-  input logic pmem_read_d,
-
-  // queues: write address, write data, read address, write response,
-  // read data, writes in flight, reads in flight
+  // queues: write address, write data, write response, writes in flight
   input logic [FIFOS-1:0] fifo_in_valid,
   input logic [FIFOS-1:0] fifo_in_ready,
   input logic [FIFOS-1:0] fifo_out_valid,
   input logic [FIFOS-1:0] fifo_out_ready,
 
-  // beat builders, read address queue head and flight entries
-  input logic        wr_burst_active,
-  input logic        wr_beat_valid,
-  input logic        wr_beat_last,
-  input logic        rd_burst_active,
-  input logic        rd_beat_last,
-  /* verilator lint_off UNUSEDSIGNAL */
-  input axi_cmd_t    ar_fifo_cmd,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input axi_target_e rd_flight_entry_target,
-  input logic        wr_flight_head_last,
-  input logic        rd_flight_head_last,
+  // beat builder and flight entries
+  input logic wr_burst_active,
+  input logic wr_beat_valid,
+  input logic wr_beat_last,
+  input logic wr_flight_head_last,
+  input logic wr_flight_head_dmem,
 
-  // completion order and credits
-  input logic                                wr_flight_head_dmem,
-  input axi_target_e                         rd_flight_head_target,
-  input logic                                rd_beat_valid,
-  input logic        [$clog2(B_DEPTH+1)-1:0] b_credit_q,
-  input logic        [$clog2(R_DEPTH+1)-1:0] r_credit_q
+  // response credits
+  input logic [$clog2(B_DEPTH+1)-1:0] b_credit_q
 );
 
   localparam int unsigned FIFO_AW = 0;
   localparam int unsigned FIFO_W = 1;
-  localparam int unsigned FIFO_AR = 2;
-  localparam int unsigned FIFO_B = 3;
-  localparam int unsigned FIFO_R = 4;
-  localparam int unsigned FIFO_WR_FLIGHT = 5;
-  localparam int unsigned FIFO_RD_FLIGHT = 6;
+  localparam int unsigned FIFO_B = 2;
+  localparam int unsigned FIFO_WR_FLIGHT = 3;
 
-  localparam int unsigned FIFO_DEPTH[FIFOS] = '{
-    CMD_DEPTH,
-    W_DEPTH,
-    CMD_DEPTH,
-    B_DEPTH,
-    R_DEPTH,
-    FLIGHT_DEPTH,
-    FLIGHT_DEPTH
-  };
+  localparam int unsigned FIFO_DEPTH[FIFOS] = '{CMD_DEPTH, W_DEPTH, B_DEPTH, FLIGHT_DEPTH};
 
   // queues whose producer holds a credit and must never find them full
-  localparam logic [FIFOS-1:0] FIFO_CREDITED = FIFOS'(
-    (1 << FIFO_B) | (1 << FIFO_R) | (1 << FIFO_WR_FLIGHT) | (1 << FIFO_RD_FLIGHT));
+  localparam logic [FIFOS-1:0] FIFO_CREDITED = FIFOS'((1 << FIFO_B) | (1 << FIFO_WR_FLIGHT));
 
   // ===========================================================================
   // Memory map and burst arithmetic
@@ -165,30 +116,6 @@ module ils_axi_slave_checker
     return addr[WORD_BYTE_W+LANE_W+SUB_BANK_W+:ROW_W];
   endfunction
 
-  // No reserved type, no wider than the bus, WRAP aligned with 2, 4, 8 or 16
-  // beats, FIXED up to 16 beats, INCR within 4 KiB
-  function automatic logic burst_legal(logic [AXI_ADDR_W-1:0] addr, logic [7:0] len,
-                                       logic [2:0] size, logic [1:0] burst);
-    logic [PAGE_W:0] aligned;
-    logic [PAGE_W:0] span;
-    logic [PAGE_W:0] size_mask;
-
-    size_mask = (PAGE_W + 1)'((1 << size) - 1);
-    aligned   = {1'b0, addr[PAGE_W-1:0]} & ~size_mask;
-    span      = (PAGE_W + 1)'((int'(len) + 1) << size);
-    if (size > 3'(BUS_OFS_W)) begin
-      return 1'b0;
-    end
-    case (burst)
-      BURST_FIXED: return len < 8'd16;
-      BURST_INCR: return (aligned + span) <= (PAGE_W + 1)'(1 << PAGE_W);
-      BURST_WRAP:
-      return ((len == 8'd1) || (len == 8'd3) || (len == 8'd7) || (len == 8'd15))
-             && (({1'b0, addr[PAGE_W-1:0]} & size_mask) == '0);
-      default: return 1'b0;
-    endcase
-  endfunction
-
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -196,7 +123,6 @@ module ils_axi_slave_checker
   // ===========================================================================
 
   logic        started_q;
-  logic        pmem_en_q;
   int unsigned open_bursts_q;
   int unsigned dmem_writes_q;
   int unsigned dones_q;
@@ -217,7 +143,6 @@ module ils_axi_slave_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_q     <= 1'b0;
-      pmem_en_q     <= 1'b0;
       open_bursts_q <= 0;
       dmem_writes_q <= 0;
       dones_q       <= 0;
@@ -226,7 +151,6 @@ module ils_axi_slave_checker
       end
     end else begin
       started_q     <= 1'b1;
-      pmem_en_q     <= debug_host_pmem_en;
       open_bursts_q <= open_bursts_q + (burst_start ? 1 : 0) - (b_push ? 1 : 0);
       dmem_writes_q <= dmem_writes_q + (dmem_write_take ? 1 : 0) - (arb_slave_wr_done ? 1 : 0);
       dones_q       <= dones_q + (arb_slave_wr_done ? 1 : 0) - (dmem_write_retire ? 1 : 0);
@@ -247,10 +171,9 @@ module ils_axi_slave_checker
   // flops no edge, so the simulator resets them only at the first clock.
   a_reset_quiet :
   assert property (@(posedge clk)
-    ##1 !rst_n |-> !fifo_in_ready[FIFO_AW] && !fifo_in_ready[FIFO_W] && !fifo_in_ready[FIFO_AR]
-                   && !s_axi_bvalid && !s_axi_rvalid
-                   && !slave_arb_wr_valid && !slave_arb_rd_valid && !slave_pmem_req)
-  else $error("ready or valid high in reset");
+    ##1 !rst_n |-> !fifo_in_ready[FIFO_AW] && !fifo_in_ready[FIFO_W] && !s_axi_bvalid
+                   && !slave_arb_wr_valid)
+  else $error("write ready or valid high in reset");
 
   // ===========================================================================
   // Request channels
@@ -284,24 +207,8 @@ module ils_axi_slave_checker
   ))
   else $error("write data changed before WREADY");
 
-  a_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    fifo_in_valid[FIFO_AR] && !fifo_in_ready[FIFO_AR] |=> fifo_in_valid[FIFO_AR]
-      && $stable(
-    s_axi_arid
-  ) && $stable(
-    s_axi_araddr
-  ) && $stable(
-    s_axi_arlen
-  ) && $stable(
-    s_axi_arsize
-  ) && $stable(
-    s_axi_arburst
-  ))
-  else $error("read address changed before ARREADY");
-
   // ===========================================================================
-  // Response channels
+  // Response channel
   // ===========================================================================
 
   a_b_hold :
@@ -313,20 +220,6 @@ module ils_axi_slave_checker
     s_axi_bresp
   ))
   else $error("write response changed before BREADY");
-
-  a_r_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid
-      && $stable(
-    s_axi_rid
-  ) && $stable(
-    s_axi_rresp
-  ) && $stable(
-    s_axi_rlast
-  ) && $stable(
-    s_axi_rdata
-  ))
-  else $error("read data changed before RREADY");
 
   // ===========================================================================
   // Arbiter handshakes
@@ -346,27 +239,9 @@ module ils_axi_slave_checker
   ))
   else $error("offered write beat changed before it was taken");
 
-  a_arb_read_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    slave_arb_rd_valid && !arb_slave_rd_ready |=> slave_arb_rd_valid
-      && $stable(
-    slave_arb_rd_row
-  ) && $stable(
-    slave_arb_rd_sub
-  ) && $stable(
-    slave_arb_rd_lanes
-  ))
-  else $error("offered read beat changed before it was taken");
-
   a_write_done_owner :
   assert property (@(posedge clk) disable iff (!rst_n) arb_slave_wr_done |-> dmem_writes_q != 0)
   else $error("write done with no data memory write outstanding");
-
-  a_read_data_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    arb_slave_rd_valid |-> fifo_out_valid[FIFO_RD_FLIGHT]
-      && (rd_flight_head_target == TARGET_DMEM))
-  else $error("data memory read data arrived for another beat");
 
   // The slave keeps no count of early done pulses, so each must find its
   // data memory beat at the head of the writes in flight.
@@ -374,20 +249,6 @@ module ils_axi_slave_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     arb_slave_wr_done |-> fifo_out_valid[FIFO_WR_FLIGHT] && wr_flight_head_dmem)
   else $error("write done with no data memory write at the head");
-
-  // ===========================================================================
-  // Program memory
-  // ===========================================================================
-
-  a_pmem_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) slave_pmem_req |-> pmem_en_q)
-  else $error("program memory request without host access");
-
-  a_pmem_data_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pmem_read_d |-> fifo_out_valid[FIFO_RD_FLIGHT]
-      && (rd_flight_head_target == TARGET_PMEM))
-  else $error("program memory read data arrived for another beat");
 
   // ===========================================================================
   // Queues
@@ -398,17 +259,17 @@ module ils_axi_slave_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       started_q |-> (fifo_in_ready[fifo] == (fifo_count_q[fifo] != FIFO_DEPTH[fifo]))
                     && (fifo_out_valid[fifo] == (fifo_count_q[fifo] != 0)))
-    else $error("queue %0d flags disagree with occupancy %0d", fifo, fifo_count_q[fifo]);
+    else $error("write queue %0d flags disagree with occupancy %0d", fifo, fifo_count_q[fifo]);
 
     a_fifo_bound :
     assert property (@(posedge clk) disable iff (!rst_n) fifo_count_q[fifo] <= FIFO_DEPTH[fifo])
-    else $error("queue %0d over its depth", fifo);
+    else $error("write queue %0d over its depth", fifo);
 
     if (FIFO_CREDITED[fifo]) begin : g_credited
       a_fifo_room :
       assert property (@(posedge clk) disable iff (!rst_n)
         fifo_in_valid[fifo] |-> fifo_in_ready[fifo])
-      else $error("queue %0d full when its producer holds a credit", fifo);
+      else $error("write queue %0d full when its producer holds a credit", fifo);
     end
   end
 
@@ -416,8 +277,7 @@ module ils_axi_slave_checker
   // Response order
   // ===========================================================================
   // Bursts the host has issued and not yet seen answered, oldest first. A
-  // write burst is answered once its address and all its data are in, and
-  // read beats carry the id of the oldest open read and end on its length.
+  // write burst is answered once its address and all its data are in.
 
   localparam int unsigned ORDER_DEPTH = 16;
   localparam int unsigned ORDER_PTR_W = $clog2(ORDER_DEPTH);
@@ -430,6 +290,7 @@ module ils_axi_slave_checker
     logic [1:0]            burst;
   } order_entry_t;
 
+  // The burst helpers read only some fields and address bits
   /* verilator lint_off UNUSEDSIGNAL */
 
   // Address of beat n of a burst
@@ -476,43 +337,30 @@ module ils_axi_slave_checker
   /* verilator lint_on UNUSEDSIGNAL */
 
   order_entry_t [ORDER_DEPTH-1:0] write_order_q;
-  order_entry_t [ORDER_DEPTH-1:0] read_order_q;
   logic         [ORDER_PTR_W-1:0] write_head_q;
   logic         [ORDER_PTR_W-1:0] write_tail_q;
-  logic         [ORDER_PTR_W-1:0] read_head_q;
-  logic         [ORDER_PTR_W-1:0] read_tail_q;
   int unsigned                    write_open_q;
-  int unsigned                    read_open_q;
   int unsigned                    data_bursts_q;
   int unsigned                    write_beats_q;
   int unsigned                    dmem_beats_q;
-  logic         [            7:0] read_beat_q;
   logic                           aw_take;
   logic                           w_take;
-  logic                           ar_take;
   logic                           b_take;
-  logic                           r_take;
 
   always_comb begin
     aw_take = fifo_in_valid[FIFO_AW] && fifo_in_ready[FIFO_AW];
     w_take  = fifo_in_valid[FIFO_W] && fifo_in_ready[FIFO_W];
-    ar_take = fifo_in_valid[FIFO_AR] && fifo_in_ready[FIFO_AR];
     b_take  = s_axi_bvalid && s_axi_bready;
-    r_take  = s_axi_rvalid && s_axi_rready;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_head_q  <= '0;
       write_tail_q  <= '0;
-      read_head_q   <= '0;
-      read_tail_q   <= '0;
       write_open_q  <= 0;
-      read_open_q   <= 0;
       data_bursts_q <= 0;
       write_beats_q <= 0;
       dmem_beats_q  <= 0;
-      read_beat_q   <= '0;
     end else begin
       if (aw_take) begin
         write_order_q[write_tail_q] <= '{
@@ -527,24 +375,7 @@ module ils_axi_slave_checker
       if (b_take) begin
         write_head_q <= write_head_q + 1'b1;
       end
-      if (ar_take) begin
-        read_order_q[read_tail_q] <= '{
-          id: s_axi_arid,
-          addr: s_axi_araddr,
-          len: s_axi_arlen,
-          size: s_axi_arsize,
-          burst: s_axi_arburst
-        };
-        read_tail_q <= read_tail_q + 1'b1;
-      end
-      if (r_take) begin
-        read_beat_q <= s_axi_rlast ? '0 : read_beat_q + 1'b1;
-        if (s_axi_rlast) begin
-          read_head_q <= read_head_q + 1'b1;
-        end
-      end
       write_open_q  <= write_open_q + (aw_take ? 1 : 0) - (b_take ? 1 : 0);
-      read_open_q   <= read_open_q + (ar_take ? 1 : 0) - ((r_take && s_axi_rlast) ? 1 : 0);
       data_bursts_q <= data_bursts_q + ((w_take && s_axi_wlast) ? 1 : 0) - (b_take ? 1 : 0);
       write_beats_q <= write_beats_q + (w_take ? 1 : 0);
       dmem_beats_q  <= dmem_beats_q + (dmem_write_take ? 1 : 0);
@@ -561,24 +392,14 @@ module ils_axi_slave_checker
     s_axi_bvalid |-> s_axi_bid == write_order_q[write_head_q].id)
   else $error("write response id out of request order");
 
-  a_r_request :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid |-> read_open_q != 0)
-  else $error("read data with no read open");
-
-  a_r_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s_axi_rvalid |-> (s_axi_rid == read_order_q[read_head_q].id)
-      && (s_axi_rlast == (read_beat_q == read_order_q[read_head_q].len)))
-  else $error("read beat out of request order or length");
-
   a_dmem_beats :
   assert property (@(posedge clk) disable iff (!rst_n) dmem_beats_q <= write_beats_q)
   else $error("more data memory writes than write beats accepted");
 
   a_order_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (write_open_q < ORDER_DEPTH) && (read_open_q < ORDER_DEPTH) && (data_bursts_q < ORDER_DEPTH))
-  else $error("more bursts open than the order record holds");
+    (write_open_q < ORDER_DEPTH) && (data_bursts_q < ORDER_DEPTH))
+  else $error("more write bursts open than the order record holds");
 
   // Write data may lead its address or trail it, by a bounded number of bursts
   a_ledger_room :
@@ -590,12 +411,6 @@ module ils_axi_slave_checker
   // ===========================================================================
   // Credits
   // ===========================================================================
-
-  a_read_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    started_q |-> (int'(r_credit_q) + (rd_beat_valid ? 1 : 0) + fifo_count_q[FIFO_RD_FLIGHT]
-                   + fifo_count_q[FIFO_R]) == R_DEPTH)
-  else $error("read buffer credit lost");
 
   a_write_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -613,65 +428,40 @@ module ils_axi_slave_checker
 
   a_reset_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !started_q |-> !wr_burst_active && !wr_beat_valid && !rd_burst_active && !rd_beat_valid
-                   && !arb_slave_rd_valid && !slave_pmem_req && !pmem_read_d
-                   && (write_open_q == 0) && (read_open_q == 0))
-  else $error("slave not idle in the first cycle after reset");
+    !started_q |-> !wr_burst_active && !wr_beat_valid && (write_open_q == 0))
+  else $error("write side not idle in the first cycle after reset");
 
   // ===========================================================================
   // Open bursts and open tails
   // ===========================================================================
   // Every open burst sits, oldest first, in exactly one place: its address in
   // the address queue, its beats in the sequencer, or its last beat at the
-  // head, in flight, or in the response or read data queue.
+  // head, in flight, or in the response queue.
 
   int unsigned write_last_flight_q;
-  int unsigned read_last_flight_q;
-  int unsigned read_last_buffer_q;
   logic        write_taken_last_q;
-  logic        read_taken_last_q;
   int unsigned write_bursts;
-  int unsigned read_bursts;
   logic        write_tail_last;
-  logic        read_tail_last;
   logic        wr_take;
-  logic        rd_take;
   logic        wr_flight_pop;
-  logic        rd_flight_pop;
 
   always_comb begin
     wr_take = fifo_in_valid[FIFO_WR_FLIGHT];
-    rd_take = fifo_in_valid[FIFO_RD_FLIGHT];
     wr_flight_pop = fifo_out_valid[FIFO_WR_FLIGHT] && fifo_out_ready[FIFO_WR_FLIGHT];
-    rd_flight_pop = fifo_out_valid[FIFO_RD_FLIGHT] && fifo_out_ready[FIFO_RD_FLIGHT];
     write_bursts    = write_last_flight_q + ((wr_beat_valid && wr_beat_last) ? 1 : 0)
                       + (wr_burst_active ? 1 : 0) + fifo_count_q[FIFO_B] + fifo_count_q[FIFO_AW];
-    read_bursts     = read_last_buffer_q + read_last_flight_q
-                      + ((rd_beat_valid && rd_beat_last) ? 1 : 0) + (rd_burst_active ? 1 : 0)
-                      + fifo_count_q[FIFO_AR];
     write_tail_last = wr_beat_valid ? wr_beat_last : write_taken_last_q;
-    read_tail_last = rd_beat_valid ? rd_beat_last : read_taken_last_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_last_flight_q <= 0;
-      read_last_flight_q  <= 0;
-      read_last_buffer_q  <= 0;
       write_taken_last_q  <= 1'b1;
-      read_taken_last_q   <= 1'b1;
     end else begin
       write_last_flight_q <= write_last_flight_q + ((wr_take && wr_beat_last) ? 1 : 0)
                              - ((wr_flight_pop && wr_flight_head_last) ? 1 : 0);
-      read_last_flight_q  <= read_last_flight_q + ((rd_take && rd_beat_last) ? 1 : 0)
-                             - ((rd_flight_pop && rd_flight_head_last) ? 1 : 0);
-      read_last_buffer_q  <= read_last_buffer_q + ((rd_flight_pop && rd_flight_head_last) ? 1 : 0)
-                             - ((r_take && s_axi_rlast) ? 1 : 0);
       if (wr_take) begin
         write_taken_last_q <= wr_beat_last;
-      end
-      if (rd_take) begin
-        read_taken_last_q <= rd_beat_last;
       end
     end
   end
@@ -680,78 +470,9 @@ module ils_axi_slave_checker
   assert property (@(posedge clk) disable iff (!rst_n) write_bursts == write_open_q)
   else $error("%0d write bursts held in the slave, %0d open", write_bursts, write_open_q);
 
-  a_read_open_bursts :
-  assert property (@(posedge clk) disable iff (!rst_n) read_bursts == read_open_q)
-  else $error("%0d read bursts held in the slave, %0d open", read_bursts, read_open_q);
-
   a_write_open_tail :
   assert property (@(posedge clk) disable iff (!rst_n) !write_tail_last |-> wr_burst_active)
   else $error("write burst left unfinished by its sequencer");
-
-  a_read_open_tail :
-  assert property (@(posedge clk) disable iff (!rst_n) !read_tail_last |-> rd_burst_active)
-  else $error("read burst left unfinished by its sequencer");
-
-  // ===========================================================================
-  // Read flight order
-  // ===========================================================================
-  // At most two reads are in flight, one per memory stage, and the older of
-  // two is at its data stage.
-
-  int unsigned read_flight_dmem_q;
-  int unsigned read_flight_pmem_q;
-  axi_target_e read_flight_tail_q;
-  logic        read_dmem_m_q;
-  logic        read_pmem_m;
-  logic        read_flight_order_ok;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_flight_dmem_q <= 0;
-      read_flight_pmem_q <= 0;
-      read_flight_tail_q <= TARGET_NONE;
-      read_dmem_m_q      <= 1'b0;
-    end else begin
-      read_flight_dmem_q <= read_flight_dmem_q
-                            + ((rd_take && (rd_flight_entry_target == TARGET_DMEM)) ? 1 : 0)
-                            - ((rd_flight_pop && (rd_flight_head_target == TARGET_DMEM)) ? 1 : 0);
-      read_flight_pmem_q <= read_flight_pmem_q
-                            + ((rd_take && (rd_flight_entry_target == TARGET_PMEM)) ? 1 : 0)
-                            - ((rd_flight_pop && (rd_flight_head_target == TARGET_PMEM)) ? 1 : 0);
-      if (rd_take) begin
-        read_flight_tail_q <= rd_flight_entry_target;
-      end
-      read_dmem_m_q <= slave_arb_rd_valid && arb_slave_rd_ready;
-    end
-  end
-
-  always_comb begin
-    read_pmem_m = slave_pmem_req && !slave_pmem_we;
-    read_flight_order_ok = (fifo_count_q[FIFO_RD_FLIGHT] <= 2)
-      && (read_flight_dmem_q == (read_dmem_m_q ? 1 : 0) + (arb_slave_rd_valid ? 1 : 0))
-      && (read_flight_pmem_q == (read_pmem_m ? 1 : 0) + (pmem_read_d ? 1 : 0));
-    if (fifo_count_q[FIFO_RD_FLIGHT] == 2) begin
-      read_flight_order_ok &= ((rd_flight_head_target == TARGET_DMEM) == arb_slave_rd_valid)
-        && ((rd_flight_head_target == TARGET_PMEM) == pmem_read_d)
-        && ((read_flight_tail_q == TARGET_DMEM) == read_dmem_m_q)
-        && ((read_flight_tail_q == TARGET_PMEM) == read_pmem_m);
-    end
-  end
-
-  a_read_flight_order :
-  assert property (@(posedge clk) disable iff (!rst_n) read_flight_order_ok)
-  else $error("reads in flight disagree with the memory stages");
-
-  // ===========================================================================
-  // Queued read bursts
-  // ===========================================================================
-  // Every entry reaches the head of the queue, so checking the head covers all.
-
-  a_read_queue_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_out_valid[FIFO_AR] |-> burst_legal(
-    ar_fifo_cmd.addr, ar_fifo_cmd.len, ar_fifo_cmd.size, ar_fifo_cmd.burst
-  ))
-  else $error("illegal burst in the read address queue");
 
   // ===========================================================================
   // Write beat accounting
@@ -921,222 +642,46 @@ module ils_axi_slave_checker
   assert property (@(posedge clk) disable iff (!rst_n) s_axi_bvalid |-> write_b_ok)
   else $error("write response before every beat was written, or with the wrong response");
 
-  // ===========================================================================
-  // Read data
-  // ===========================================================================
-  // Read beats are checked twice in request order: when the slave takes a
-  // beat, against the sub-bank read it asks for, and when the beat is
-  // presented on R, against the data the sub-banks returned for it.
-
-  typedef logic [LANES-1:0][VDATA_W-1:0] lane_data_t;
-
-  lane_data_t                     read_data_q       [TRACK_DEPTH];
-  logic         [TRACK_PTR_W-1:0] read_data_head_q;
-  int unsigned                    read_data_count_q;
-  logic         [ORDER_PTR_W-1:0] rd_burst_q;
-  logic         [            7:0] rd_beat_q;
-
-  order_entry_t                   take_burst;
-  logic                           take_known;
-  logic         [ AXI_ADDR_W-1:0] take_addr;
-  region_e                        take_region;
-  logic         [  BUS_BYTES-1:0] take_window;
-  logic         [      LANES-1:0] take_lanes;
-  logic                           take_place_ok;
-  logic                           dmem_read_take;
-  order_entry_t                   r_burst;
-  logic         [ AXI_ADDR_W-1:0] r_addr;
-  region_e                        r_region;
-  logic         [  BUS_BYTES-1:0] r_window;
-  lane_data_t                     r_memory;
-  logic                           r_data_ok;
-
-  always_comb begin
-    dmem_read_take = slave_arb_rd_valid && arb_slave_rd_ready;
-
-    // beat the slave takes
-    take_burst     = read_order_q[rd_burst_q];
-    take_known     = 32'(ORDER_PTR_W'(rd_burst_q - read_head_q)) < read_open_q;
-    take_addr      = beat_address(take_burst, rd_beat_q);
-    take_region    = region_of(take_addr);
-    take_window    = active_lanes(take_addr, take_burst.size);
-    take_lanes     = '0;
-    for (int chunk = 0; chunk < BEAT_LANES; chunk++) begin
-      take_lanes[int'(lane_base(take_addr))+chunk] = |take_window[8*chunk+:8];
-    end
-    take_place_ok = (take_region == REGION_DMEM) && (slave_arb_rd_lanes == take_lanes)
-                    && (slave_arb_rd_row == row_of(take_addr)) &&
-      (slave_arb_rd_sub == sub_of(take_addr));
-
-    // beat presented on R
-    r_burst = read_order_q[read_head_q];
-    r_addr = beat_address(r_burst, read_beat_q);
-    r_region = region_of(r_addr);
-    r_window = active_lanes(r_addr, r_burst.size);
-    r_memory = read_data_q[read_data_head_q];
-    r_data_ok = 1'b1;
-    case (r_region)
-      REGION_DMEM: begin
-        r_data_ok = (s_axi_rresp == RESP_OKAY) && (read_data_count_q != 0);
-        for (int byte_lane = 0; byte_lane < BUS_BYTES; byte_lane++) begin
-          automatic int lane = int'(lane_base(r_addr)) + byte_lane / 8;
-          if (r_window[byte_lane]) begin
-            r_data_ok &= s_axi_rdata[8*byte_lane+:8] == r_memory[lane][8*(byte_lane%8)+:8];
-          end
-        end
-      end
-      REGION_DECERR: r_data_ok = (s_axi_rresp == RESP_DECERR) && (s_axi_rdata == '0);
-      default:       r_data_ok = 1'b1;
-    endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_data_head_q  <= '0;
-      read_data_count_q <= 0;
-      rd_burst_q        <= '0;
-      rd_beat_q         <= '0;
-    end else begin
-      if (rd_take) begin
-        rd_beat_q <= (rd_beat_q == take_burst.len) ? '0 : rd_beat_q + 1'b1;
-        if (rd_beat_q == take_burst.len) begin
-          rd_burst_q <= rd_burst_q + 1'b1;
-        end
-      end
-      if (arb_slave_rd_valid) begin
-        read_data_q[TRACK_PTR_W'(read_data_head_q+read_data_count_q)] <= arb_slave_rd_data;
-      end
-      if (r_take && (r_region == REGION_DMEM)) begin
-        read_data_head_q <= read_data_head_q + 1'b1;
-      end
-      read_data_count_q <= read_data_count_q + (arb_slave_rd_valid ? 1 : 0)
-                           - ((r_take && (r_region == REGION_DMEM)) ? 1 : 0);
-    end
-  end
-
-  a_read_data_room :
-  assert property (@(posedge clk) disable iff (!rst_n) read_data_count_q <= TRACK_DEPTH)
-  else $error("more read data returned and not sent than the record holds");
-
-  a_read_beat_source :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_take |-> take_known)
-  else $error("read beat taken with no accepted burst");
-
-  a_read_beat_granted :
-  assert property (@(posedge clk) disable iff (!rst_n) dmem_read_take |-> rd_take)
-  else $error("data memory read granted for a beat the slave did not take");
-
-  a_read_beat_memory :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rd_take && (take_region == REGION_DMEM) |-> dmem_read_take)
-  else $error("data memory read beat taken without a sub-bank read");
-
-  a_read_beat_place :
-  assert property (@(posedge clk) disable iff (!rst_n) dmem_read_take |-> take_place_ok)
-  else $error("sub-bank read at the wrong place for beat %0d at 0x%08x", rd_beat_q, take_addr);
-
-  a_read_beat_data :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid |-> r_data_ok)
-  else $error("read beat %0d at 0x%08x with the wrong data or response", read_beat_q, r_addr);
-
-
 endmodule
 
-bind ils_axi_slave ils_axi_slave_checker #(
+bind ils_axi_slave ils_axi_slave_wr_checker #(
   .LANES       (LANES),
   .DMEM_WORDS  (DMEM_WORDS),
   .AXI_DATA_W  (AXI_DATA_W),
   .CMD_DEPTH   (CMD_DEPTH),
   .W_DEPTH     (W_DEPTH),
   .B_DEPTH     (B_DEPTH),
-  .R_DEPTH     (R_DEPTH),
   .FLIGHT_DEPTH(FLIGHT_DEPTH)
-) u_checker (
-  .clk(clk),
-  .rst_n(rst_n),
-  .s_axi_awid(s_axi_awid),
-  .s_axi_awaddr(s_axi_awaddr),
-  .s_axi_awlen(s_axi_awlen),
-  .s_axi_awsize(s_axi_awsize),
-  .s_axi_awburst(s_axi_awburst),
-  .s_axi_wdata(s_axi_wdata),
-  .s_axi_wstrb(s_axi_wstrb),
-  .s_axi_wlast(s_axi_wlast),
-  .s_axi_arid(s_axi_arid),
-  .s_axi_araddr(s_axi_araddr),
-  .s_axi_arlen(s_axi_arlen),
-  .s_axi_arsize(s_axi_arsize),
-  .s_axi_arburst(s_axi_arburst),
-  .s_axi_bid(s_axi_bid),
-  .s_axi_bresp(s_axi_bresp),
-  .s_axi_bvalid(s_axi_bvalid),
-  .s_axi_bready(s_axi_bready),
-  .s_axi_rid(s_axi_rid),
-  .s_axi_rdata(s_axi_rdata),
-  .s_axi_rresp(s_axi_rresp),
-  .s_axi_rlast(s_axi_rlast),
-  .s_axi_rvalid(s_axi_rvalid),
-  .s_axi_rready(s_axi_rready),
-  .slave_arb_wr_valid(slave_arb_wr_valid),
-  .slave_arb_wr_row(slave_arb_wr_row),
-  .slave_arb_wr_sub(slave_arb_wr_sub),
+) u_wr_checker (
+  .clk                (clk),
+  .rst_n              (rst_n),
+  .s_axi_awid         (s_axi_awid),
+  .s_axi_awaddr       (s_axi_awaddr),
+  .s_axi_awlen        (s_axi_awlen),
+  .s_axi_awsize       (s_axi_awsize),
+  .s_axi_awburst      (s_axi_awburst),
+  .s_axi_wdata        (s_axi_wdata),
+  .s_axi_wstrb        (s_axi_wstrb),
+  .s_axi_wlast        (s_axi_wlast),
+  .s_axi_bid          (s_axi_bid),
+  .s_axi_bresp        (s_axi_bresp),
+  .s_axi_bvalid       (s_axi_bvalid),
+  .s_axi_bready       (s_axi_bready),
+  .slave_arb_wr_valid (slave_arb_wr_valid),
+  .slave_arb_wr_row   (slave_arb_wr_row),
+  .slave_arb_wr_sub   (slave_arb_wr_sub),
   .slave_arb_wr_halves(slave_arb_wr_halves),
-  .slave_arb_wr_data(slave_arb_wr_data),
-  .arb_slave_wr_ready(arb_slave_wr_ready),
-  .arb_slave_wr_done(arb_slave_wr_done),
-  .slave_arb_rd_valid(slave_arb_rd_valid),
-  .slave_arb_rd_row(slave_arb_rd_row),
-  .slave_arb_rd_sub(slave_arb_rd_sub),
-  .slave_arb_rd_lanes(slave_arb_rd_lanes),
-  .arb_slave_rd_ready(arb_slave_rd_ready),
-  .arb_slave_rd_valid(arb_slave_rd_valid),
-  .arb_slave_rd_data(arb_slave_rd_data),
-  .debug_host_pmem_en(debug_host_pmem_en),
-  .slave_pmem_req(slave_pmem_req),
-  .slave_pmem_we(slave_pmem_we),
-  .pmem_read_d(pmem_read_d),
-  .fifo_in_valid({
-    rd_take, wr_take, rd_flight_pop, b_push, s_axi_arvalid, s_axi_wvalid, s_axi_awvalid
-  }),
-  .fifo_in_ready({
-    rd_flight_ready,
-    wr_flight_ready,
-    r_fifo_ready,
-    b_fifo_ready,
-    s_axi_arready,
-    s_axi_wready,
-    s_axi_awready
-  }),
-  .fifo_out_valid({
-    rd_flight_valid,
-    wr_flight_valid,
-    s_axi_rvalid,
-    s_axi_bvalid,
-    ar_fifo_valid,
-    w_fifo_valid,
-    aw_fifo_valid
-  }),
-  .fifo_out_ready({
-    rd_flight_pop,
-    wr_flight_pop,
-    s_axi_rready,
-    s_axi_bready,
-    ar_fifo_ready,
-    w_fifo_ready,
-    aw_fifo_ready
-  }),
-  .wr_burst_active(u_wr_beat.burst_active),
-  .wr_beat_valid(wr_beat_valid),
-  .wr_beat_last(wr_beat_last),
-  .rd_burst_active(u_rd_beat.burst_active),
-  .rd_beat_last(rd_beat_last),
-  .ar_fifo_cmd(ar_fifo_cmd),
-  .rd_flight_entry_target(rd_flight_entry.target),
+  .slave_arb_wr_data  (slave_arb_wr_data),
+  .arb_slave_wr_ready (arb_slave_wr_ready),
+  .arb_slave_wr_done  (arb_slave_wr_done),
+  .fifo_in_valid      ({wr_take, b_push, s_axi_wvalid, s_axi_awvalid}),
+  .fifo_in_ready      ({wr_flight_ready, b_fifo_ready, s_axi_wready, s_axi_awready}),
+  .fifo_out_valid     ({wr_flight_valid, s_axi_bvalid, w_fifo_valid, aw_fifo_valid}),
+  .fifo_out_ready     ({wr_flight_pop, s_axi_bready, w_fifo_ready, aw_fifo_ready}),
+  .wr_burst_active    (u_wr_beat.burst_active),
+  .wr_beat_valid      (wr_beat_valid),
+  .wr_beat_last       (wr_beat_last),
   .wr_flight_head_last(wr_flight_head.last),
-  .rd_flight_head_last(rd_flight_head.last),
   .wr_flight_head_dmem(wr_flight_head.dmem),
-  .rd_flight_head_target(rd_flight_head.target),
-  .rd_beat_valid(rd_beat_valid),
-  .b_credit_q(b_credit_q),
-  .r_credit_q(r_credit_q)
+  .b_credit_q         (b_credit_q)
 );
