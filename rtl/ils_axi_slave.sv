@@ -364,6 +364,7 @@ module ils_axi_slave
 
   axi_turn_e pmem_turn_q;
   logic      pmem_contest;
+  logic      pmem_read_m;
   logic      pmem_read_d;
 
   always_comb begin
@@ -372,30 +373,27 @@ module ils_axi_slave
     pmem_grant_read  = rd_pmem_request && (!pmem_contest || (pmem_turn_q == TURN_READ));
   end
 
+  // The program memory registers the request beside its macros.
+  always_comb begin
+    slave_pmem_req       = pmem_grant_write || pmem_grant_read;
+    slave_pmem_we        = pmem_grant_write;
+    slave_pmem_addr      = pmem_grant_write ? wr_beat_bundle : rd_beat_bundle;
+    slave_pmem_bundle_en = pmem_grant_write ? wr_beat_bundle_en : rd_beat_bundle_en;
+    slave_pmem_wdata     = wr_beat_data;
+  end
+
+  // read data two cycles after the grant
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pmem_turn_q    <= TURN_WRITE;
-      slave_pmem_req <= 1'b0;
-      slave_pmem_we  <= 1'b0;
-      pmem_read_d    <= 1'b0;
+      pmem_turn_q <= TURN_WRITE;
+      pmem_read_m <= 1'b0;
+      pmem_read_d <= 1'b0;
     end else begin
       if (pmem_contest) begin
         pmem_turn_q <= pmem_grant_write ? TURN_READ : TURN_WRITE;
       end
-      slave_pmem_req <= pmem_grant_write || pmem_grant_read;
-      slave_pmem_we  <= pmem_grant_write;
-      pmem_read_d    <= slave_pmem_req && !slave_pmem_we;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pmem_grant_write) begin
-      slave_pmem_addr      <= wr_beat_bundle;
-      slave_pmem_bundle_en <= wr_beat_bundle_en;
-      slave_pmem_wdata     <= wr_beat_data;
-    end else if (pmem_grant_read) begin
-      slave_pmem_addr      <= rd_beat_bundle;
-      slave_pmem_bundle_en <= rd_beat_bundle_en;
+      pmem_read_m <= pmem_grant_read;
+      pmem_read_d <= pmem_read_m;
     end
   end
 

@@ -196,7 +196,6 @@ module ils_axi_slave_checker
   // ===========================================================================
 
   logic        started_q;
-  logic        pmem_en_q;
   int unsigned open_bursts_q;
   int unsigned dmem_writes_q;
   int unsigned dones_q;
@@ -217,7 +216,6 @@ module ils_axi_slave_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_q     <= 1'b0;
-      pmem_en_q     <= 1'b0;
       open_bursts_q <= 0;
       dmem_writes_q <= 0;
       dones_q       <= 0;
@@ -226,7 +224,6 @@ module ils_axi_slave_checker
       end
     end else begin
       started_q     <= 1'b1;
-      pmem_en_q     <= debug_host_pmem_en;
       open_bursts_q <= open_bursts_q + (burst_start ? 1 : 0) - (b_push ? 1 : 0);
       dmem_writes_q <= dmem_writes_q + (dmem_write_take ? 1 : 0) - (arb_slave_wr_done ? 1 : 0);
       dones_q       <= dones_q + (arb_slave_wr_done ? 1 : 0) - (dmem_write_retire ? 1 : 0);
@@ -380,7 +377,7 @@ module ils_axi_slave_checker
   // ===========================================================================
 
   a_pmem_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) slave_pmem_req |-> pmem_en_q)
+  assert property (@(posedge clk) disable iff (!rst_n) slave_pmem_req |-> debug_host_pmem_en)
   else $error("program memory request without host access");
 
   a_pmem_data_owner :
@@ -702,7 +699,7 @@ module ils_axi_slave_checker
   int unsigned read_flight_pmem_q;
   axi_target_e read_flight_tail_q;
   logic        read_dmem_m_q;
-  logic        read_pmem_m;
+  logic        read_pmem_m_q;
   logic        read_flight_order_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -711,6 +708,7 @@ module ils_axi_slave_checker
       read_flight_pmem_q <= 0;
       read_flight_tail_q <= TARGET_NONE;
       read_dmem_m_q      <= 1'b0;
+      read_pmem_m_q      <= 1'b0;
     end else begin
       read_flight_dmem_q <= read_flight_dmem_q
                             + ((rd_take && (rd_flight_entry_target == TARGET_DMEM)) ? 1 : 0)
@@ -722,19 +720,19 @@ module ils_axi_slave_checker
         read_flight_tail_q <= rd_flight_entry_target;
       end
       read_dmem_m_q <= slave_arb_rd_valid && arb_slave_rd_ready;
+      read_pmem_m_q <= slave_pmem_req && !slave_pmem_we;
     end
   end
 
   always_comb begin
-    read_pmem_m = slave_pmem_req && !slave_pmem_we;
     read_flight_order_ok = (fifo_count_q[FIFO_RD_FLIGHT] <= 2)
       && (read_flight_dmem_q == (read_dmem_m_q ? 1 : 0) + (arb_slave_rd_valid ? 1 : 0))
-      && (read_flight_pmem_q == (read_pmem_m ? 1 : 0) + (pmem_read_d ? 1 : 0));
+      && (read_flight_pmem_q == (read_pmem_m_q ? 1 : 0) + (pmem_read_d ? 1 : 0));
     if (fifo_count_q[FIFO_RD_FLIGHT] == 2) begin
       read_flight_order_ok &= ((rd_flight_head_target == TARGET_DMEM) == arb_slave_rd_valid)
         && ((rd_flight_head_target == TARGET_PMEM) == pmem_read_d)
         && ((read_flight_tail_q == TARGET_DMEM) == read_dmem_m_q)
-        && ((read_flight_tail_q == TARGET_PMEM) == read_pmem_m);
+        && ((read_flight_tail_q == TARGET_PMEM) == read_pmem_m_q);
     end
   end
 

@@ -38,32 +38,54 @@ module ils_pmem
   end
 
   // ===========================================================================
-  // Port select
+  // Host request register
   // ===========================================================================
 
-  // The slave grants a beat while host access is on and presents it one
-  // cycle later, so a request is still served in the cycle after access
-  // turns off. Fetch starts no earlier than the cycle after that.
-  logic host_pmem_en_q;
-  logic host_act;
+  typedef struct packed {
+    logic [GROUP_W-1:0]      group;
+    logic [PMEM_ROW_W-1:0]   row;
+    logic [BEAT_BUNDLES-1:0] bundle_en;
+  } host_request_t;
+
+  // The request is registered here so that the macro inputs come from flops
+  // placed beside the macros. A request presented while host access is off
+  // is dropped.
+  logic                           host_take;
+  logic                           host_req_q;
+  logic                           host_we_q;
+  host_request_t                  host_request_q;
+  logic          [AXI_DATA_W-1:0] host_wdata_q;
+
+  assign host_take = slave_pmem_req && debug_host_pmem_en;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_pmem_en_q <= 1'b0;
+      host_req_q <= 1'b0;
+      host_we_q  <= 1'b0;
     end else begin
-      host_pmem_en_q <= debug_host_pmem_en;
+      host_req_q <= host_take;
+      host_we_q  <= host_take && slave_pmem_we;
     end
   end
 
-  assign host_act = slave_pmem_req && (debug_host_pmem_en || host_pmem_en_q);
+  always_ff @(posedge clk) begin
+    if (host_take) begin
+      host_request_q.group     <= slave_pmem_addr[PMEM_BANK_W-1:BEAT_W];
+      host_request_q.row       <= slave_pmem_addr[PC_W-1:PMEM_BANK_W];
+      host_request_q.bundle_en <= slave_pmem_bundle_en;
+    end
+    if (host_take && slave_pmem_we) begin
+      host_wdata_q <= slave_pmem_wdata;
+    end
+  end
 
-  logic [    GROUP_W-1:0] host_group;
-  logic [ PMEM_ROW_W-1:0] host_row;
+  // ===========================================================================
+  // Fetch address
+  // ===========================================================================
+
   logic [PMEM_BANK_W-1:0] fetch_bank_f1;
   logic [ PMEM_ROW_W-1:0] fetch_row_f1;
 
-  assign host_group    = slave_pmem_addr[PMEM_BANK_W-1:BEAT_W];
-  assign host_row      = slave_pmem_addr[PC_W-1:PMEM_BANK_W];
   assign fetch_bank_f1 = fetch_pmem_addr_f1[PMEM_BANK_W-1:0];
   assign fetch_row_f1  = fetch_pmem_addr_f1[PC_W-1:PMEM_BANK_W];
 
@@ -84,12 +106,15 @@ module ils_pmem
     logic host_en;
     logic fetch_en;
 
-    assign host_en = host_act && slave_pmem_bundle_en[SLOT] && host_group == GROUP_W'(GROUP);
-    assign fetch_en = fetch_pmem_req_f1 && !host_act && fetch_bank_f1 == INDEX;
+    // The registered host beat goes first. Run control keeps fetch off the
+    // banks in the cycle after host access turns off, so no fetch read is lost.
+    assign host_en = host_req_q && host_request_q.bundle_en[SLOT]
+                     && host_request_q.group == GROUP_W'(GROUP);
+    assign fetch_en = fetch_pmem_req_f1 && !host_req_q && fetch_bank_f1 == INDEX;
 
     assign bank_en[bank] = host_en || fetch_en;
-    assign bank_we[bank] = host_en && slave_pmem_we;
-    assign bank_addr[bank] = host_act ? host_row : fetch_row_f1;
+    assign bank_we[bank] = host_en && host_we_q;
+    assign bank_addr[bank] = host_req_q ? host_request_q.row : fetch_row_f1;
 
     ils_ram_sp #(
       .DEPTH    (PMEM_ROWS),
@@ -101,7 +126,7 @@ module ils_pmem
       .en   (bank_en[bank]),
       .we   (bank_we[bank]),
       .addr (bank_addr[bank]),
-      .wdata(slave_pmem_wdata[SLOT*BUNDLE_W+:BUNDLE_W]),
+      .wdata(host_wdata_q[SLOT*BUNDLE_W+:BUNDLE_W]),
       .rdata(bank_rdata[bank])
     );
   end
@@ -134,9 +159,9 @@ module ils_pmem
       host_group_q <= '0;
       host_read_q  <= '0;
     end else begin
-      host_read_q <= (host_act && !slave_pmem_we) ? slave_pmem_bundle_en : '0;
-      if (host_act) begin
-        host_group_q <= host_group;
+      host_read_q <= (host_req_q && !host_we_q) ? host_request_q.bundle_en : '0;
+      if (host_req_q) begin
+        host_group_q <= host_request_q.group;
       end
     end
   end

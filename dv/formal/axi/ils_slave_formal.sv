@@ -808,7 +808,7 @@ module ils_slave_formal
   logic [OPEN_W-1:0] read_bursts;
 
   always_comb begin
-    read_pmem_m = u_slave.slave_pmem_req && !u_slave.slave_pmem_we;
+    read_pmem_m = u_slave.pmem_read_m;
 
     read_queues_ok = fifo_sound(
       int'(u_slave.u_ar_fifo.count_q),
@@ -910,7 +910,7 @@ module ils_slave_formal
     if (rst_n && !settled_q) begin
       assert (ar_open_q == 0);
       assert (!u_slave.u_rd_beat.u_burst.active_q && !u_arb.read_m && !u_arb.read_d);
-      assert (!u_slave.slave_pmem_req && !u_slave.pmem_read_d);
+      assert (!u_slave.pmem_read_m && !u_slave.pmem_read_d);
     end
     if (rst_n) begin
       assert (read_queues_ok);
