@@ -184,17 +184,31 @@ module ils_axi_tb
   assign vif.rd_beat_sub    = slave_arb_rd_sub;
   assign vif.rd_beat_lanes  = slave_arb_rd_lanes;
 
-  // Program memory stand-in, read data the cycle after the request
-  logic [BUNDLE_W-1:0] pmem_array[PMEM_BUNDLES];
+  // Program memory stand-in. A request is taken while host access is on and
+  // reaches the array one cycle later, with read data in the cycle after that.
+  logic [  BUNDLE_W-1:0] pmem_array           [PMEM_BUNDLES];
+  logic                  pmem_taken = 1'b0;
+  logic                  pmem_taken_we;
+  logic [      PC_W-1:0] pmem_taken_addr;
+  logic [   BUNDLES-1:0] pmem_taken_bundle_en;
+  logic [AXI_DATA_W-1:0] pmem_taken_wdata;
 
   always_ff @(posedge clk) begin
+    pmem_taken <= vif.rst_n && vif.pmem_req && vif.pmem_en;
     if (vif.pmem_req) begin
+      pmem_taken_we        <= vif.pmem_we;
+      pmem_taken_addr      <= vif.pmem_addr;
+      pmem_taken_bundle_en <= vif.pmem_bundle_en;
+      pmem_taken_wdata     <= vif.pmem_wdata;
+    end
+
+    if (pmem_taken) begin
       for (int bundle = 0; bundle < BUNDLES; bundle++) begin
-        if (vif.pmem_we && vif.pmem_bundle_en[bundle]) begin
-          pmem_array[int'(vif.pmem_addr)+bundle] <= vif.pmem_wdata[BUNDLE_W*bundle+:BUNDLE_W];
+        if (pmem_taken_we && pmem_taken_bundle_en[bundle]) begin
+          pmem_array[int'(pmem_taken_addr)+bundle] <= pmem_taken_wdata[BUNDLE_W*bundle+:BUNDLE_W];
         end
-        if (!vif.pmem_we) begin
-          vif.pmem_rdata[BUNDLE_W*bundle+:BUNDLE_W] <= pmem_array[int'(vif.pmem_addr)+bundle];
+        if (!pmem_taken_we) begin
+          vif.pmem_rdata[BUNDLE_W*bundle+:BUNDLE_W] <= pmem_array[int'(pmem_taken_addr)+bundle];
         end
       end
     end

@@ -174,13 +174,13 @@ module ils_fetch_tb;
     host_idle();
   endtask
 
-  // Reads every beat back, with the read of the next beat under way while
-  // the data of the last one is checked.
+  // Reads every beat back. Read data follows the request by two cycles, so
+  // two reads are under way while the data of a third is checked.
   task automatic check_program(ils_fetch_program code);
-    for (int unsigned beat = 0; beat <= BEATS; beat++) begin
+    for (int unsigned beat = 0; beat < BEATS + 2; beat++) begin
       @(negedge clk);
-      if (beat > 0 && pmem_slave_rdata !== beat_data(code, beat - 1)) begin
-        note_failure($sformatf("host read of beat %0d differs", beat - 1));
+      if (beat > 1 && pmem_slave_rdata !== beat_data(code, beat - 2)) begin
+        note_failure($sformatf("host read of beat %0d differs", beat - 2));
       end
       if (beat < BEATS) begin
         slave_pmem_req       = 1'b1;
@@ -194,8 +194,8 @@ module ils_fetch_tb;
   endtask
 
   // Partial beats write only their enabled bundles, reads of unenabled
-  // bundles return zero, and a beat presented in the cycle after host access
-  // turns off is still served.
+  // bundles return zero, a beat presented in the last cycle of host access is
+  // still served and a beat presented after it is ignored.
   task automatic test_host_port();
     ils_fetch_program                    code = new("host_port", 0);
     logic             [BEAT_BUNDLES-1:0] enable;
@@ -203,6 +203,7 @@ module ils_fetch_tb;
     logic             [  AXI_DATA_W-1:0] data;
     logic             [  AXI_DATA_W-1:0] expect_data;
     int unsigned                         beat;
+    int unsigned                         late_beat;
 
     load_program(code);
     check_program(code);
@@ -231,6 +232,7 @@ module ils_fetch_tb;
       slave_pmem_bundle_en = read_enable;
       @(negedge clk);
       host_idle();
+      @(negedge clk);
       expect_data = beat_data(code, beat);
       for (int unsigned slot = 0; slot < BEAT_BUNDLES; slot++) begin
         if (!read_enable[slot]) begin
@@ -243,21 +245,32 @@ module ils_fetch_tb;
     end
     check_program(code);
 
-    // last beat of a host burst meets the end of host access
-    beat = $urandom_range(BEATS - 1, 0);
+    // last beats of a host burst meet the end of host access
+    beat      = $urandom_range(BEATS - 1, 0);
+    late_beat = (beat + $urandom_range(BEATS - 1, 1)) % BEATS;
     for (int unsigned slot = 0; slot < BEAT_BUNDLES; slot++) begin
       code.image[beat*BEAT_BUNDLES+slot] = random_bundle();
+      data[slot*BUNDLE_W+:BUNDLE_W]      = ~code.image[late_beat*BEAT_BUNDLES+slot];
     end
     @(negedge clk);
-    debug_host_pmem_en   = 1'b0;
     slave_pmem_req       = 1'b1;
     slave_pmem_we        = 1'b1;
     slave_pmem_addr      = PC_W'(beat * BEAT_BUNDLES);
     slave_pmem_bundle_en = '1;
     slave_pmem_wdata     = beat_data(code, beat);
     @(negedge clk);
+    debug_host_pmem_en = 1'b0;
+    slave_pmem_addr    = PC_W'(late_beat * BEAT_BUNDLES);
+    slave_pmem_wdata   = data;
+    @(negedge clk);
+    slave_pmem_we   = 1'b0;
+    slave_pmem_addr = PC_W'(beat * BEAT_BUNDLES);
+    @(negedge clk);
     host_idle();
     @(negedge clk);
+    if (pmem_slave_rdata !== '0) begin
+      note_failure("read presented after host access turned off returned data");
+    end
     debug_host_pmem_en = 1'b1;
     @(negedge clk);
     check_program(code);
@@ -826,9 +839,21 @@ module ils_fetch_tb;
     $finish;
   end
 
-  // Fetch never reads while the host port is on or has just turned off.
+  // A host beat is taken while host access is on and uses the banks in the
+  // next cycle. Fetch must not read in either cycle.
+  logic host_taken_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_taken_q <= 1'b0;
+    end else begin
+      host_taken_q <= slave_pmem_req && debug_host_pmem_en;
+    end
+  end
+
   a_host_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) !(fetch_pmem_req_f1 && slave_pmem_req))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_pmem_req_f1 |-> !host_taken_q && !(slave_pmem_req && debug_host_pmem_en))
   else $error("ils_fetch_tb: fetch and host access code memory in one cycle");
 
 endmodule
