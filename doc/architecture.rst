@@ -85,6 +85,14 @@ multiply-add of a complex component forms its product in parallel with the
 inner one, so the complex MAC fits in the eight cycles from operand read to
 result register.
 
+The AXI4 slave presents a program memory beat in the cycle in which it grants
+it. ``ils_pmem`` takes the beat only while host access is on, registers it
+beside the program memory macros and applies it in the next cycle, ahead of
+any fetch read. Read data follows one cycle later. A beat presented while host
+access is off is ignored, so it writes nothing and reads zero. Run control
+keeps fetch reads out of every cycle in which host access is on and out of
+the cycle after it, so a registered beat never meets a fetch read.
+
 4 Physical plan
 ===============
 

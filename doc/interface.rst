@@ -646,7 +646,10 @@ Bundle i of program memory is at 0x20000 + 16 x i, with slot 0 in the lowest
 bytes. Program memory can be accessed only while the core is IDLE, DONE or
 FAULTED. Host access ends in the cycle in which RUNNING starts and returns
 one cycle after the core enters IDLE, DONE or FAULTED. Otherwise the access answers SLVERR, writes nothing and returns
-zero data. DECERR reads return zero data.
+zero data. Host access is checked for each beat when the slave takes it, so
+in a burst that spans the end of host access the beats taken before the end
+are written or read and the later beats answer SLVERR. DECERR reads return
+zero data.
 
 11.2 Transfers
 --------------

@@ -185,11 +185,11 @@ Each line is a failing test, a missed target or a feature not yet built.
 - Synthesis: the `make synth-timing` figures above were taken before the
   sub-bank wait counters were narrowed and the unreachable write-completion
   counter of the AXI4 slave was removed, and have not been taken again.
-- Layout: `ils_pmem` fails clock tree synthesis. The AXI4 write data fans
+- Layout: `ils_pmem` failed clock tree synthesis. The AXI4 write data fanned
   out from the unit's ports to the eight program memory macros, and hold
-  repair runs out of buffers at -96.7 ps on the macro data inputs, whose
-  hold time is 50 ps. The write data and address must be registered beside
-  the macros. `ils_bank_arb` ran out of machine memory in detailed routing
+  repair ran out of buffers at -96.7 ps on the macro data inputs, whose
+  hold time is 50 ps. The host request is now registered inside `ils_pmem`
+  beside the macros, and the unit layout has not been run again since. `ils_bank_arb` ran out of machine memory in detailed routing
   while other jobs ran, so it has no result. `issue axi_slave vrf sfu permute4`
   have not finished a layout. Each unit run assumes 30 % of
   the cycle outside the unit on every port, so paths between units are not
