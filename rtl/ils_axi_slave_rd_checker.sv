@@ -155,19 +155,16 @@ module ils_axi_slave_rd_checker
   // ===========================================================================
 
   logic        started_q;
-  logic        pmem_en_q;
   int unsigned fifo_count_q[FIFOS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_q <= 1'b0;
-      pmem_en_q <= 1'b0;
       for (int fifo = 0; fifo < FIFOS; fifo++) begin
         fifo_count_q[fifo] <= 0;
       end
     end else begin
       started_q <= 1'b1;
-      pmem_en_q <= debug_host_pmem_en;
       for (int fifo = 0; fifo < FIFOS; fifo++) begin
         fifo_count_q[fifo] <= fifo_count_q[fifo]
                               + ((fifo_in_valid[fifo] && fifo_in_ready[fifo]) ? 1 : 0)
@@ -255,7 +252,7 @@ module ils_axi_slave_rd_checker
 
   // The request check covers program memory writes as well as reads
   a_pmem_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) slave_pmem_req |-> pmem_en_q)
+  assert property (@(posedge clk) disable iff (!rst_n) slave_pmem_req |-> debug_host_pmem_en)
   else $error("program memory request without host access");
 
   a_pmem_data_owner :
@@ -482,7 +479,7 @@ module ils_axi_slave_rd_checker
   int unsigned read_flight_pmem_q;
   axi_target_e read_flight_tail_q;
   logic        read_dmem_m_q;
-  logic        read_pmem_m;
+  logic        read_pmem_m_q;
   logic        read_flight_order_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -491,6 +488,7 @@ module ils_axi_slave_rd_checker
       read_flight_pmem_q <= 0;
       read_flight_tail_q <= TARGET_NONE;
       read_dmem_m_q      <= 1'b0;
+      read_pmem_m_q      <= 1'b0;
     end else begin
       read_flight_dmem_q <= read_flight_dmem_q
                             + ((rd_take && (rd_flight_entry_target == TARGET_DMEM)) ? 1 : 0)
@@ -502,19 +500,19 @@ module ils_axi_slave_rd_checker
         read_flight_tail_q <= rd_flight_entry_target;
       end
       read_dmem_m_q <= slave_arb_rd_valid && arb_slave_rd_ready;
+      read_pmem_m_q <= slave_pmem_req && !slave_pmem_we;
     end
   end
 
   always_comb begin
-    read_pmem_m = slave_pmem_req && !slave_pmem_we;
     read_flight_order_ok = (fifo_count_q[FIFO_RD_FLIGHT] <= 2)
       && (read_flight_dmem_q == (read_dmem_m_q ? 1 : 0) + (arb_slave_rd_valid ? 1 : 0))
-      && (read_flight_pmem_q == (read_pmem_m ? 1 : 0) + (pmem_read_d ? 1 : 0));
+      && (read_flight_pmem_q == (read_pmem_m_q ? 1 : 0) + (pmem_read_d ? 1 : 0));
     if (fifo_count_q[FIFO_RD_FLIGHT] == 2) begin
       read_flight_order_ok &= ((rd_flight_head_target == TARGET_DMEM) == arb_slave_rd_valid)
         && ((rd_flight_head_target == TARGET_PMEM) == pmem_read_d)
         && ((read_flight_tail_q == TARGET_DMEM) == read_dmem_m_q)
-        && ((read_flight_tail_q == TARGET_PMEM) == read_pmem_m);
+        && ((read_flight_tail_q == TARGET_PMEM) == read_pmem_m_q);
     end
   end
 
