@@ -167,3 +167,14 @@ module ils_cmac_checker
   cover property (@(posedge clk) disable iff (!rst_n) cmac_lane_valid_w && cmac_lane_flags_w.nv);
 
 endmodule
+
+bind ils_cmac ils_cmac_checker u_cmac_checker (
+  .clk               (clk),
+  .rst_n             (rst_n),
+  .lane_cmac_valid_r (lane_cmac_valid_r),
+  .lane_cmac_ctrl_r  (lane_cmac_ctrl_r),
+  .lane_cmac_a_r     (lane_cmac_a_r),
+  .cmac_lane_valid_w (cmac_lane_valid_w),
+  .cmac_lane_result_w(cmac_lane_result_w),
+  .cmac_lane_flags_w (cmac_lane_flags_w)
+);

@@ -71,34 +71,16 @@ module ils_issue_formal
     .issue_lane_dist_x      (issue_lane_dist_x)
   );
 
-  ils_issue_checker #(
-    .LANES(LANES)
-  ) u_checker (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .fetch_decode_valid     (fetch_decode_valid),
-    .fetch_decode_entry     (fetch_decode_entry),
-    .decode_fetch_ready     (decode_fetch_ready),
-    .issue_fetch_count      (issue_fetch_count),
-    .debug_issue_enable     (debug_issue_enable),
-    .debug_issue_flush      (debug_issue_flush),
-    .debug_issue_start      (debug_issue_start),
-    .issue_debug_head_valid (issue_debug_head_valid),
-    .issue_debug_head_pc    (issue_debug_head_pc),
-    .issue_debug_issued     (issue_debug_issued),
-    .issue_debug_end        (issue_debug_end),
-    .issue_debug_fault      (issue_debug_fault),
-    .issue_debug_fault_cause(issue_debug_fault_cause),
-    .issue_debug_fault_pc   (issue_debug_fault_pc),
-    .issue_debug_busy       (issue_debug_busy),
-    .arb_issue_withhold     (arb_issue_withhold),
-    .csr_issue_sem_count    (csr_issue_sem_count),
-    .issue_csr_sem_take     (issue_csr_sem_take),
-    .issue_csr_sem_post     (issue_csr_sem_post),
-    .issue_csr_issued       (issue_csr_issued),
-    .issue_csr_stall        (issue_csr_stall),
-    .issue_csr_cops         (issue_csr_cops),
-    .issue_lane_dist_x      (issue_lane_dist_x)
+  ils_issue_checker u_checker (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .fetch_decode_valid    (fetch_decode_valid),
+    .fetch_decode_entry    (fetch_decode_entry),
+    .decode_fetch_ready    (decode_fetch_ready),
+    .debug_issue_flush     (debug_issue_flush),
+    .issue_debug_head_valid(issue_debug_head_valid),
+    .issue_debug_head_pc   (issue_debug_head_pc),
+    .issue_debug_issued    (issue_debug_issued)
   );
 
   // ===========================================================================

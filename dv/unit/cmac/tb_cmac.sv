@@ -24,17 +24,6 @@ module tb_cmac;
     .cmac_lane_flags_w (cmac_vif.flags)
   );
 
-  bind ils_cmac ils_cmac_checker u_checker (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .lane_cmac_valid_r (lane_cmac_valid_r),
-    .lane_cmac_ctrl_r  (lane_cmac_ctrl_r),
-    .lane_cmac_a_r     (lane_cmac_a_r),
-    .cmac_lane_valid_w (cmac_lane_valid_w),
-    .cmac_lane_result_w(cmac_lane_result_w),
-    .cmac_lane_flags_w (cmac_lane_flags_w)
-  );
-
   // clock
   initial begin
     clk = 1'b0;

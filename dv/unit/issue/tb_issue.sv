@@ -80,8 +80,6 @@ module tb_issue;
     .issue_lane_dist_x       (issue_lane_dist_x)
   );
 
-  bind ils_issue ils_issue_checker #(.LANES(LANES)) u_checker (.*);
-
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;

@@ -12,7 +12,8 @@ ISSUE_RTL := rtl/ils_pkg.sv \
              rtl/ils_agu.sv \
              rtl/ils_scalar.sv \
              rtl/ils_issue.sv \
-             rtl/ils_issue_checker.sv
+             rtl/ils_issue_checker.sv \
+             rtl/ils_issue_dist_checker.sv
 
 ISSUE_TB := dv/unit/issue/ils_issue_tb_pkg.sv \
             dv/unit/issue/tb_issue.sv
@@ -53,3 +54,4 @@ test-issue: $(foreach lanes,$(ISSUE_LANES),$(ISSUE_BUILD)/lanes$(lanes)/Vtb_issu
 lint-issue:
 	$(VERILATOR) --lint-only -Wall $(ISSUE_RTL) --top-module ils_issue
 	$(VERILATOR) --lint-only -Wall $(ISSUE_RTL) --top-module ils_issue_checker
+	$(VERILATOR) --lint-only -Wall $(ISSUE_RTL) --top-module ils_issue_dist_checker
