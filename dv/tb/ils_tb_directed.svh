@@ -124,6 +124,73 @@ class ils_tb_directed extends ils_tb_test;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // First handshakes after reset
+  // ---------------------------------------------------------------------------
+
+  // The two-stage reset synchronizer ends reset at the second rising edge
+  // after release, so a request held from release is taken at the third.
+  localparam int RESET_SYNC_STAGES = 2;
+  localparam int FIRST_HANDSHAKE_EDGE = RESET_SYNC_STAGES + 1;
+
+  typedef enum int {
+    CHANNEL_AXI_AW,
+    CHANNEL_AXI_W,
+    CHANNEL_AXI_AR,
+    CHANNEL_AXIL_AW,
+    CHANNEL_AXIL_W,
+    CHANNEL_AXIL_AR,
+    CHANNELS
+  } request_channel_e;
+
+  localparam string CHANNEL_NAMES[CHANNELS] = '{
+    "AXI4 AW",
+    "AXI4 W",
+    "AXI4 AR",
+    "AXI4-Lite AW",
+    "AXI4-Lite W",
+    "AXI4-Lite AR"
+  };
+
+  int first_edge[CHANNELS];
+
+  // Counts rising edges from a release on a falling edge and records the
+  // first handshake of each request channel, or -1 when there is none.
+  task watch_first_handshakes(int unsigned window);
+    foreach (first_edge[channel]) first_edge[channel] = -1;
+    for (int edge_count = 1; edge_count <= int'(window); edge_count++) begin
+      bit [CHANNELS-1:0] fired;
+      @(posedge env.axi_vif.clk);
+      fired[CHANNEL_AXI_AW]  = env.axi_vif.awvalid && env.axi_vif.awready;
+      fired[CHANNEL_AXI_W]   = env.axi_vif.wvalid && env.axi_vif.wready;
+      fired[CHANNEL_AXI_AR]  = env.axi_vif.arvalid && env.axi_vif.arready;
+      fired[CHANNEL_AXIL_AW] = env.axil_vif.awvalid && env.axil_vif.awready;
+      fired[CHANNEL_AXIL_W]  = env.axil_vif.wvalid && env.axil_vif.wready;
+      fired[CHANNEL_AXIL_AR] = env.axil_vif.arvalid && env.axil_vif.arready;
+      foreach (first_edge[channel])
+      if (fired[channel] && first_edge[channel] < 0) first_edge[channel] = edge_count;
+    end
+  endtask
+
+  // Every channel in the list must take its first request exactly at the
+  // first edge the reset section allows.
+  function void check_first_handshakes(request_channel_e channels[$]);
+    foreach (channels[i]) begin
+      int taken;
+      taken = first_edge[channels[i]];
+      ils_tb_log::info(
+        $sformatf("%s first handshake at edge %0d after release", CHANNEL_NAMES[channels[i]], taken
+        ));
+      if (taken != FIRST_HANDSHAKE_EDGE)
+        ils_tb_log::error($sformatf(
+                          "%s first handshake at edge %0d after release, expected edge %0d",
+                          CHANNEL_NAMES[channels[i]],
+                          taken,
+                          FIRST_HANDSHAKE_EDGE
+                          ));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Host bursts
   // ---------------------------------------------------------------------------
 

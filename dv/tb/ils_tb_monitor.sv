@@ -202,6 +202,51 @@ module ils_tb_host_checker
                                     ));
   end
 
+  // ready in the first cycle after reset
+  // A reset leaves both ports idle, because transactions outstanding at reset
+  // are lost. This copy of the two-stage reset synchronizer has one more
+  // stage, which is high in the first cycle after the synchronized reset ends.
+  localparam int unsigned RELEASE_STAGES = 3;
+
+  logic [RELEASE_STAGES-1:0] release_q;
+  logic                      first_cycle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_q <= '0;
+    end else begin
+      release_q <= {release_q[RELEASE_STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign first_cycle = release_q[RELEASE_STAGES-2] && !release_q[RELEASE_STAGES-1];
+
+  a_axi_ready_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    first_cycle |-> s_axi_awready && s_axi_wready && s_axi_arready)
+  else
+    ils_tb_pkg::ils_tb_log::error($sformatf(
+                                  "AXI4 not ready in the first cycle after reset (aw w ar: %b)",
+                                  {
+                                    $sampled(s_axi_awready),
+                                    $sampled(s_axi_wready),
+                                    $sampled(s_axi_arready)
+                                  }
+                                  ));
+
+  a_axil_ready_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    first_cycle |-> s_axil_awready && s_axil_wready && s_axil_arready)
+  else
+    ils_tb_pkg::ils_tb_log::error($sformatf(
+                                  "AXI4-Lite not ready in the first cycle after reset (aw w ar: %b)",
+                                  {
+                                    $sampled(s_axil_awready),
+                                    $sampled(s_axil_wready),
+                                    $sampled(s_axil_arready)
+                                  }
+                                  ));
+
   // responses held until taken
   a_axi_b_hold :
   assert property (

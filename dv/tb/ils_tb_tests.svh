@@ -1676,7 +1676,6 @@ class ils_test_reset_traffic extends ils_tb_directed;
     ils_axi_txn    read_txn;
     bit [31:0]     data;
     bit [1:0]      resp;
-    longint        released;
     counters_t     zero;
 
     env.randomize_dmem_image();
@@ -1690,35 +1689,42 @@ class ils_test_reset_traffic extends ils_tb_directed;
     join_none
     env.clocks(200 + rng.below(200));
 
-    // reset on a falling edge, away from the rising edge the core uses
+    // Reset on a falling edge, away from the rising edge the core uses. The
+    // traffic drains during reset, so nothing but the accesses below is
+    // presented after release.
     traffic.stop = 1'b1;
     @(negedge env.reset_vif.clk);
     env.reset_vif.rst_n = 1'b0;
     env.clocks(5);
+    traffic.finish();
+    env.axi.address_delay_max  = 0;
+    env.axi.beat_gap_max       = 0;
+    env.axi.bready_percent     = 100;
+    env.axi.data_after_address = 1'b0;
+    env.axil.delay_max         = 0;
     @(negedge env.reset_vif.clk);
     env.reset_vif.rst_n = 1'b1;
-    released = env.axi.cycle;
-    traffic.finish();
+    fork
+      watch_first_handshakes(FIRST_HANDSHAKE_EDGE + 8);
+    join_none
 
-    // accesses presented at once
+    // accesses presented at once, each due in the first normal cycle
     write_txn = env.axi.make(1'b1, 0, 1, $clog2(TB_AXI_BYTES), AXI_BURST_INCR, 3);
     write_txn.data.push_back({TB_AXI_DATA_W / 32 {32'h1234_5678}});
     write_txn.strb.push_back('1);
-    env.axi.address_delay_max = 0;
-    env.axi.beat_gap_max      = 0;
-    env.axi.bready_percent    = 100;
     void'(env.axi.post(write_txn));
-    env.axil.delay_max = 0;
+    read_txn = env.axi.make(1'b0, 32'h40, 1, $clog2(TB_AXI_BYTES), AXI_BURST_INCR, 4);
+    void'(env.axi.post(read_txn));
     env.axil.read(REG_ID, data, resp);
     if (resp != AXI_RESP_OKAY || data != ID_VALUE)
       ils_tb_log::error($sformatf("first register read after reset gave 0x%08x (%b)", data, resp));
-    if (write_txn.address_cycle == 0 || write_txn.address_cycle - released > 6)
-      ils_tb_log::error($sformatf("first AXI4 write accepted %0d cycles after reset",
-                                  write_txn.address_cycle - released));
-    if (env.axi.cycle - released > 12)
-      ils_tb_log::error($sformatf("first register read took %0d cycles after reset",
-                                  env.axi.cycle - released));
     env.axi.wait_done(write_txn);
+    env.axi.wait_done(read_txn);
+    env.clocks(FIRST_HANDSHAKE_EDGE + 8);
+    check_first_handshakes('{CHANNEL_AXI_AW, CHANNEL_AXI_W, CHANNEL_AXI_AR, CHANNEL_AXIL_AR});
+    if (write_txn.bresp != AXI_RESP_OKAY || read_txn.rresp[0] != AXI_RESP_OKAY)
+      ils_tb_log::error($sformatf("accesses after reset answered %b and %b", write_txn.bresp,
+                                  read_txn.rresp[0]));
     read_txn = env.axi.make(1'b0, 0, 1, $clog2(TB_AXI_BYTES), AXI_BURST_INCR, 4);
     void'(env.axi.post(read_txn));
     env.axi.wait_done(read_txn);
@@ -2774,43 +2780,16 @@ class ils_test_sem_race extends ils_tb_directed;
 endclass
 
 // Reset while a long program runs and while a write and a read burst are
-// each part way through. AXI4 and AXI4-Lite accesses wait at release, and
-// each must be accepted within the synchronizer's two cycles plus its own
-// latency on an idle core.
+// each part way through. AXI4 and AXI4-Lite requests wait at release, and
+// each must be taken in the first cycle after the synchronized reset ends.
 class ils_test_reset_burst extends ils_tb_directed;
   function new(string name, bit [63:0] seed, ils_tb_env env);
     super.new(name, seed, env);
   endfunction
 
-  // cycles from a register read call to its address handshake
-  task lite_read_latency(output longint latency, output bit [31:0] data, output bit [1:0] resp);
-    longint called;
-    longint accepted;
-    called   = env.axi.cycle;
-    accepted = -1;
-    fork
-      env.axil.read(REG_ID, data, resp);
-      begin
-        while (accepted < 0) begin
-          @(posedge env.axil_vif.clk);
-          if (env.axil_vif.arvalid && env.axil_vif.arready) accepted = env.axi.cycle;
-        end
-      end
-    join
-    latency = accepted - called;
-  endtask
-
   virtual task body();
     ils_axi_txn write_txn;
     ils_axi_txn read_txn;
-    ils_axi_txn idle_write;
-    ils_axi_txn idle_read;
-    longint     released;
-    longint     lite_idle;
-    longint     lite_after;
-    longint     write_idle;
-    longint     read_idle;
-    bit [31:0]  data;
     bit [1:0]   resp;
     counters_t  zero;
 
@@ -2818,17 +2797,10 @@ class ils_test_reset_burst extends ils_tb_directed;
     fill_f32(input_base, 16);
     emit_long_loop(10, 30);
     load_all();
-    env.axi.address_delay_max = 0;
-    env.axil.delay_max        = 0;
-
-    // latencies on an idle core
-    idle_write = post_write(dmem_byte_address(0, output_base + 128), 1);
-    env.axi.wait_done(idle_write);
-    idle_read = post_read(dmem_byte_address(0, output_base + 128), 1);
-    env.axi.wait_done(idle_read);
-    write_idle = idle_write.address_cycle - idle_write.queue_cycle;
-    read_idle  = idle_read.address_cycle - idle_read.queue_cycle;
-    lite_read_latency(lite_idle, data, resp);
+    env.axi.address_delay_max  = 0;
+    env.axi.beat_gap_max       = 0;
+    env.axi.data_after_address = 1'b0;
+    env.axil.delay_max         = 0;
 
     // both bursts part way through while the program runs
     launch();
@@ -2850,35 +2822,28 @@ class ils_test_reset_burst extends ils_tb_directed;
     env.clocks(4);
     @(negedge env.reset_vif.clk);
     env.reset_vif.rst_n = 1'b1;
-    released = env.axi.cycle;
+    fork
+      watch_first_handshakes(FIRST_HANDSHAKE_EDGE + 8);
+    join_none
     if (!write_txn.lost || !read_txn.lost)
       ils_tb_log::error("a burst cut by reset was answered in full");
 
-    // every port waits at release
+    // every request channel waits at release
     write_txn = post_write(dmem_byte_address(0, output_base + 136), 1);
     read_txn  = post_read(dmem_byte_address(0, output_base + 144), 1);
-    lite_read_latency(lite_after, data, resp);
-    if (resp != AXI_RESP_OKAY || data != ID_VALUE)
-      ils_tb_log::error($sformatf("register read at release gave 0x%08x (%b)", data, resp));
+    env.axil.write(REG_IRQ_ENABLE, 32'h0, resp);
+    if (resp != AXI_RESP_OKAY)
+      ils_tb_log::error($sformatf("register write at release answered %b", resp));
     env.axi.wait_done(write_txn);
     env.axi.wait_done(read_txn);
-    if (lite_after > lite_idle + 2)
-      ils_tb_log::error($sformatf("register read accepted %0d cycles after release, %0d when idle",
-                                  lite_after, lite_idle));
-    if (write_txn.address_cycle - released > write_idle + 2)
-      ils_tb_log::error($sformatf("AXI4 write accepted %0d cycles after release, %0d when idle",
-                                  write_txn.address_cycle - released, write_idle));
-    if (read_txn.address_cycle - released > read_idle + 2)
-      ils_tb_log::error($sformatf("AXI4 read accepted %0d cycles after release, %0d when idle",
-                                  read_txn.address_cycle - released, read_idle));
+    env.clocks(FIRST_HANDSHAKE_EDGE + 8);
+    check_first_handshakes('{CHANNEL_AXI_AW, CHANNEL_AXI_W, CHANNEL_AXI_AR, CHANNEL_AXIL_AW,
+                             CHANNEL_AXIL_W});
     if (write_txn.bresp != AXI_RESP_OKAY || read_txn.rresp[0] != AXI_RESP_OKAY)
       ils_tb_log::error($sformatf("accesses at release answered %b and %b", write_txn.bresp,
                                   read_txn.rresp[0]));
-    ils_tb_log::info($sformatf("after release: register %0d, write %0d, read %0d cycles (%s)",
-                               lite_after, write_txn.address_cycle - released,
-                               read_txn.address_cycle - released,
-                               $sformatf("idle %0d %0d %0d", lite_idle, write_idle, read_idle)));
     env.axi.address_delay_max = 3;
+    env.axi.beat_gap_max      = 2;
     env.axil.delay_max        = 3;
 
     // state that reset clears
