@@ -229,11 +229,16 @@ class ils_test_cover_run_control extends ils_tb_directed;
 endclass
 
 // loop nests of every depth and count, special-function inputs of both
-// formats, binary16 overflow in both compute slots, and FIXED bursts
+// formats, Q15 saturation, binary16 overflow in both compute slots, and
+// FIXED bursts
 class ils_test_cover_edges extends ils_tb_directed;
   localparam int unsigned SPECIAL_BASE = 32;
   localparam int unsigned HALF_BASE = 48;
   localparam int unsigned OVERFLOW_BASE = 64;
+  localparam int unsigned Q15_SINGLE_BASE = 80;
+  localparam int unsigned Q15_HALF_BASE = 96;
+  localparam int unsigned Q15_SINGLE_COUNT = 7;
+  localparam int unsigned Q15_HALF_COUNT = 4;
 
   localparam bit [31:0] SINGLE_SPECIALS[7] = '{
     32'h0000_0000,
@@ -254,6 +259,23 @@ class ils_test_cover_edges extends ils_tb_directed;
     16'h7C01
   };
 
+  // F2Q operands, imaginary part in the upper word
+  localparam bit [63:0] Q15_SINGLE_INPUTS[Q15_SINGLE_COUNT] = '{
+    {32'hFF80_0000, 32'h7F80_0000},  // -inf, +inf
+    {32'h7F80_0001, 32'h7FC0_0000},  // signaling and quiet NaN
+    {32'hBF80_0000, 32'h3F80_0000},  // -1.0, +1.0
+    {32'hC000_0000, 32'h4000_0000},  // -2.0, +2.0
+    {32'hBF80_0001, 32'h3F80_0001},  // one ulp beyond -1.0 and +1.0
+    {32'hFF7F_FFFF, 32'h7F7F_FFFF},  // largest finite values
+    {32'hBF7F_FFFF, 32'h3F7F_FFFF}  // one ulp inside -1.0 and +1.0
+  };
+  localparam bit [63:0] Q15_HALF_INPUTS[Q15_HALF_COUNT] = '{
+    {16'h7C01, 16'h7E00, 16'hFC00, 16'h7C00},
+    {16'hC000, 16'h4000, 16'hBC00, 16'h3C00},
+    {16'hBC01, 16'h3C01, 16'hFBFF, 16'h7BFF},
+    {16'hBBFF, 16'h3BFF, 16'h8400, 16'h0400}
+  };
+
   function new(string name, bit [63:0] seed, ils_tb_env env);
     super.new(name, seed, env);
   endfunction
@@ -271,6 +293,14 @@ class ils_test_cover_edges extends ils_tb_directed;
       env.dmem_image[lane][OVERFLOW_BASE+1] = 32'h7BFF_7BFF;
       env.dmem_image[lane][OVERFLOW_BASE+2] = 32'h3C00_3C00;
       env.dmem_image[lane][OVERFLOW_BASE+3] = 32'h3C00_3C00;
+      for (int unsigned i = 0; i < Q15_SINGLE_COUNT; i++) begin
+        env.dmem_image[lane][Q15_SINGLE_BASE+2*i]   = Q15_SINGLE_INPUTS[i][31:0];
+        env.dmem_image[lane][Q15_SINGLE_BASE+2*i+1] = Q15_SINGLE_INPUTS[i][63:32];
+      end
+      for (int unsigned i = 0; i < Q15_HALF_COUNT; i++) begin
+        env.dmem_image[lane][Q15_HALF_BASE+2*i]   = Q15_HALF_INPUTS[i][31:0];
+        env.dmem_image[lane][Q15_HALF_BASE+2*i+1] = Q15_HALF_INPUTS[i][63:32];
+      end
     end
   endfunction
 
@@ -314,6 +344,18 @@ class ils_test_cover_edges extends ils_tb_directed;
     end
     code.nops(LAT_SFU);
     for (int unsigned v = 10; v < 24; v++) void'(code.emit(.ls(store_next(v))));
+  endfunction
+
+  // F2Q of infinities, NaNs and values at and beyond +1.0 and -1.0
+  function void emit_q15(int unsigned first, int unsigned count, bit half);
+    void'(code.emit(asm::seta(4, AFIELD_PTR, first)));
+    for (int unsigned i = 0; i < count; i++)
+    void'(code.emit(.ls(asm::mem(L_LD64, 2 + i, 4, AMODE_POSTIMM, 2))));
+    code.nops(LAT_LS);
+    for (int unsigned i = 0; i < count; i++)
+    void'(code.emit(.c1(asm::cop(C_F2Q, 10 + i, 2 + i, 0, half))));
+    code.nops(LAT_SFU);
+    for (int unsigned i = 0; i < count; i++) void'(code.emit(.ls(store_next(10 + i))));
   endfunction
 
   // A binary16 MAC onto an accumulator of ones overflows in each slot.
@@ -367,6 +409,8 @@ class ils_test_cover_edges extends ils_tb_directed;
     emit_loops();
     emit_specials(SPECIAL_BASE, 1'b0);
     emit_specials(HALF_BASE, 1'b1);
+    emit_q15(Q15_SINGLE_BASE, Q15_SINGLE_COUNT, 1'b0);
+    emit_q15(Q15_HALF_BASE, Q15_HALF_COUNT, 1'b1);
     emit_overflow();
     void'(code.emit(asm::end_op()));
     execute();

@@ -91,6 +91,11 @@ module ils_tb_coverage
 
   localparam int STATE_UNKNOWN = 7;
 
+  // special-function reads that are sampled
+  localparam int READ_RCP = 0;
+  localparam int READ_RSQ = 1;
+  localparam int READ_F2Q = 2;
+
   // ===========================================================================
   // Covergroups
   // ===========================================================================
@@ -328,6 +333,20 @@ module ils_tb_coverage
     cx_input: cross cp_function, cp_format, cp_class;
   endgroup
 
+  covergroup cg_q15_saturation with function sample (int half, int input_class);
+    cp_format: coverpoint half {bins binary32 = {0}; bins binary16 = {1};}
+    cp_class: coverpoint input_class {
+      bins positive_infinity = {0};
+      bins negative_infinity = {1};
+      bins nan = {2};
+      bins plus_one = {3};
+      bins above_plus_one = {4};
+      bins minus_one = {5};
+      bins below_minus_one = {6};
+    }
+    cx_input: cross cp_format, cp_class;
+  endgroup
+
   covergroup cg_f16_overflow with function sample (int slot);
     cp_slot: coverpoint slot {bins slot0 = {0}; bins slot1 = {1};}
   endgroup
@@ -363,6 +382,7 @@ module ils_tb_coverage
   cg_axi_contention    axi_contention_cg = new();
   cg_backpressure      backpressure_cg = new();
   cg_special_input     special_input_cg = new();
+  cg_q15_saturation    q15_saturation_cg = new();
   cg_f16_overflow      f16_overflow_cg = new();
   cg_run_control       run_control_cg = new();
 
@@ -994,9 +1014,10 @@ module ils_tb_coverage
 
     // special-function operands, read once their producers have written
     special          = slot_word(bundle, 3);
-    if (special[31:27] inside {5'h08, 5'h09})
+    if (special[31:27] inside {5'h08, 5'h09, 5'h0C})
       special_reads.push_back(
-        '{deadline: issue.cycle + 4, function_code: int'(special[27]), half: special[26],
+        '{deadline: issue.cycle + 4,
+        function_code: special[31:27] == 5'h0C ? READ_F2Q : int'(special[27]), half: special[26],
         resource: special[19] ? RES_ACC + 4 + int'(special[15:14]) : int'(special[18:14])});
 
     // binary16 accumulations, matched to their flags
@@ -1033,12 +1054,46 @@ module ils_tb_coverage
     return -1;
   endfunction
 
+  // F2Q saturation classes of one binary32 or binary16 component
+  function automatic int q15_class(bit half, bit [31:0] value);
+    bit sign;
+    bit beyond;
+    bit one;
+    bit nan;
+    bit infinity;
+    if (half) begin
+      sign     = value[15];
+      nan      = value[14:10] == 5'h1F && value[9:0] != 0;
+      infinity = value[14:10] == 5'h1F && value[9:0] == 0;
+      one      = value[14:0] == 15'h3C00;
+      beyond   = value[14:0] > 15'h3C00;
+    end else begin
+      sign     = value[31];
+      nan      = value[30:23] == 8'hFF && value[22:0] != 0;
+      infinity = value[30:23] == 8'hFF && value[22:0] == 0;
+      one      = value[30:0] == 31'h3F80_0000;
+      beyond   = value[30:0] > 31'h3F80_0000;
+    end
+    if (nan) return 2;
+    if (infinity) return sign ? 1 : 0;
+    if (one) return sign ? 5 : 3;
+    if (beyond) return sign ? 6 : 4;
+    return -1;
+  endfunction
+
   function automatic void sample_special(special_t read);
     for (int lane = 0; lane < LANES; lane++) begin
       bit [63:0] value;
       int        found;
       if (!shadow_valid[lane][read.resource]) continue;
       value = shadow[lane][read.resource];
+      if (read.function_code == READ_F2Q) begin
+        for (int part = 0; part < (read.half ? 4 : 2); part++) begin
+          found = q15_class(read.half, read.half ? 32'(value[part*16+:16]) : value[part*32+:32]);
+          if (found >= 0) q15_saturation_cg.sample(int'(read.half), found);
+        end
+        continue;
+      end
       for (int element = 0; element < (read.half ? 2 : 1); element++) begin
         found = input_class(read.half, read.half ? 32'(value[element*32+:16]) : value[31:0]);
         if (found >= 0) special_input_cg.sample(read.function_code, int'(read.half), found);
