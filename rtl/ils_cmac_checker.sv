@@ -93,10 +93,13 @@ module ils_cmac_checker
   // Reset
   // ===========================================================================
 
-  // The property samples reset as data, which is not a synchronous reset
+  // The property samples reset as data, which is not a synchronous reset.
+  // The check starts at the second clock. At the top level the reset comes
+  // from the synchronizer, whose output can be low from power-up, and then
+  // the simulator resets the unit's flops only at the first clock.
   /* verilator lint_off SYNCASYNCNET */
   a_reset_idle :
-  assert property (@(posedge clk) !rst_n |-> !cmac_lane_valid_w)
+  assert property (@(posedge clk) ##1 !rst_n |-> !cmac_lane_valid_w)
   else $error("cmac valid asserted during reset");
   /* verilator lint_on SYNCASYNCNET */
 
