@@ -29,9 +29,15 @@ its outputs with an independent reference. The testbenches are listed below.
    ``test-issue``    Decode and issue Directed and random bundles at 2, 4 and 16 lanes
    ================= ================ =====================================================================
 
-Every bound checker of the RTL is compiled into the unit testbench of its
-unit and into the top-level testbench, so an assertion failure fails the
-run.
+Every bound checker of the RTL ends with the ``bind`` statement that places
+it in its unit, so it runs in the unit testbench of that unit and in every
+top-level test, and an assertion failure fails the run. The issue unit
+carries two checkers. ``ils_issue_checker`` holds the landing tracker and the
+interlock properties that the proof in 4.5 shares, and
+``ils_issue_dist_checker`` holds the shadow landing model rebuilt from the
+distribution bus with the fetch handshake, run-control and distribution
+assertions. The complex MAC checker ``ils_cmac_checker`` binds to every
+complex MAC unit of every lane.
 
 1.2 Top-level testbench
 -----------------------
@@ -49,7 +55,18 @@ data-memory access of the core. The scoreboard then compares the issue
 order, each write value and its landing cycle against the issue cycle and
 latency, the sticky flags, the semaphores, the counters, the final state and
 the whole data memory with the model. Host port rules (responses held until
-taken, quiet ports during reset) are checked by a bound checker.
+taken, quiet ports during reset) are checked by the bound checker
+``ils_tb_host_checker``.
+
+Section 2.2 of the Interface Specification releases reset through a
+two-stage synchronizer and makes the first cycle after the synchronized
+reset ends a normal cycle. With ``rst_n`` released between two rising edges,
+the synchronized reset ends at the second rising edge after the release and
+a request held from the release is taken at the third. The host checker
+keeps its own copy of the synchronizer and requires, with
+``a_axi_ready_after_reset`` and ``a_axil_ready_after_reset``, that AWREADY,
+WREADY and ARREADY of both ports are high in that first cycle. A reset
+leaves both ports idle, because transactions outstanding at reset are lost.
 
 1.3 Tests
 ---------
@@ -66,6 +83,59 @@ beats, as far as its region and its 4 KiB page allow. The kernel test runs
 the MMSE inversion kernel on 1,024 matrices and checks its accuracy. The
 test lists are in the top-level testbench makefile, one run per test and
 seed.
+
+``reset_traffic`` and ``reset_burst`` present requests at the reset release
+and count rising edges from it. The first handshake of each request channel
+must fall exactly on the third edge, as given in 1.2. ``reset_traffic``
+checks AXI4 AW, W and AR and the AXI4-Lite AR channel, and ``reset_burst``
+checks AXI4 AW, W and AR and the AXI4-Lite AW and W channels, after a reset
+that cut a write and a read burst part way through.
+
+The design does not meet the first cycle on the AXI4 port. The request
+queues of the AXI4 slave register their ready flags, which reset low, so
+AWREADY, WREADY and ARREADY rise one cycle after the synchronized reset ends
+and the first AXI4 request is taken at the fourth edge. The AXI4-Lite port
+meets the rule. ``a_axi_ready_after_reset`` therefore fires after the first
+reset of every top-level test, and ``reset_traffic`` and ``reset_burst``
+report the fourth edge on each AXI4 channel. The checks stay as they are
+until the slave is corrected.
+
+1.4 Runs with the issue and complex MAC checkers bound
+------------------------------------------------------
+
+The runs below were made after the issue and complex MAC checkers were
+bound from their own files, at ``-j 2`` on a shared machine with a load
+average of about 17 on eight cores. The small top-level tests ran as one
+list through ``make test-top-small`` with ``TB_TESTS_small`` set to smoke,
+random seeds 1 to 4, ``cover_edges``, ``reset_traffic``, ``reset_burst``,
+``nested_loops``, ``halt_step`` and stream seed 1.
+
+.. table:: Runs with the checkers bound
+
+   ==================== ================== =================================================
+   Target               Result             Notes
+   ==================== ================== =================================================
+   ``test-issue``       339 passed,        2, 4 and 16 lanes, 636 s with the three builds
+                        0 failed
+   ``test-cmac``        285,680 passed,    200 s with vector generation and build
+                        0 failed
+   ``test-top-small``   0 passed,          388 s with the build. Every test fails on
+   (11 tests)           11 failed          ``a_axi_ready_after_reset`` alone, and the two
+                                           reset tests also on the fourth-edge AXI4
+                                           handshakes. No issue or complex MAC assertion
+                                           fired
+   ``test-top-small``   0 passed,          794 s with the coverage build. Fails on
+   ``COVERAGE=1``       1 failed           ``a_axi_ready_after_reset`` alone. All 14 cross
+   (``cover_edges``)                       bins of ``cg_q15_saturation`` are hit, read from
+                                           the coverage data file
+   ==================== ================== =================================================
+
+The first top-level run stopped in 9 of the 11 tests on ``a_reset_idle`` of
+``ils_cmac_checker`` at the first clock edge. At the top level the unit's
+reset comes from the synchronizer, whose output can start low in
+simulation, so the unit's flops are reset only at that edge. The check now
+starts at the second clock, as the reset check of the AXI4 slave checker
+does. The large build was not run.
 
 2 Coverage
 ==========
@@ -231,6 +301,8 @@ The cover points and the covergroups that hit them are listed below.
    RREADY and BREADY backpressure             ``cg_backpressure``          R or B held x core issuing or not
    Special-function input classes             ``cg_special_input``         ``RCP`` or ``RSQ`` x binary32 or binary16 x +0, -0, +inf,
                                                                            -inf, subnormal, quiet NaN, signaling NaN
+   Q15 saturation of ``F2Q``                  ``cg_q15_saturation``        Binary32 or binary16 x +inf, -inf, NaN, +1.0, above +1.0,
+                                                                           -1.0, below -1.0, per operand component
    Binary16 overflow while accumulating       ``cg_f16_overflow``          Binary16 ``MAC`` with ``acc_en`` and overflow, per compute
                                                                            slot
    Run-control commands in each run state     ``cg_run_control``           START, HALT, RESUME, STEP, ABORT x IDLE, RUNNING, HALTED,
@@ -276,8 +348,11 @@ small build, and ``axi_long_incr`` also runs in the large build.
                          STATUS
    ``cover_edges``       Loop nests of depth 1 to 3 with counts 0, 1 and more and shared
                          ends, ``RCP`` and ``RSQ`` of every special input class in both
-                         formats, binary16 ``MAC`` overflow in both compute slots, and
-                         FIXED bursts of eight beats at every size
+                         formats, ``F2Q`` of every class of ``cg_q15_saturation`` in
+                         both formats together with the largest finite values and values
+                         one unit in the last place inside +1.0 and -1.0, binary16
+                         ``MAC`` overflow in both compute slots, and FIXED bursts of eight
+                         beats at every size
    ``axi_long_incr``     INCR reads at every size below the bus width and INCR writes from
                          word size up, two of each with 17 to 256 beats (the longest that fits
                          its region and page, and one of random length), while the core loads
@@ -554,8 +629,10 @@ covers the rules of section 8 of the Interface Specification for vector
 registers, the accumulators of each compute slot, the lane offset, and the
 scalar and address registers.
 
-The harness ``ils_issue_formal`` instantiates the issue unit and its bound
-checker ``ils_issue_checker``, and leaves every input of the issue unit free.
+The harness ``ils_issue_formal`` instantiates the issue unit and the checker
+``ils_issue_checker``, and leaves every input of the issue unit free. The
+checker's ``bind`` statement is left out of the formal build, so the harness
+holds its only instance.
 The checker queues each entry accepted from fetch and removes it when the
 issue unit reports an issue. It decodes the issued bundle from the bundle
 encoding of sections 3 to 6 of the Interface Specification and keeps, for
@@ -566,8 +643,8 @@ A dependent read is legal exactly at the latency of its producer, because
 results are forwarded. Scalar and address registers have a latency of one
 cycle, so their checks hold in any unit that issues at most one bundle per
 cycle. They are kept so that a change of that latency is checked. The same
-checker runs bound in the unit and top-level
-Verilator tests with the properties as concurrent assertions.
+checker is bound to the issue unit in the unit and top-level Verilator tests
+with the properties as concurrent assertions.
 
 The properties are listed below. The last three keep the harness honest
 about which bundle issued.
@@ -624,6 +701,11 @@ both tasks side by side. After the issue-stage changes the prove task took
 364 s on a lightly loaded machine. Its time limit is 1,200 s, because abc
 pdr slows down sharply when the machine is busy, and the cover task has a
 limit of 300 s. A task that reaches its limit fails the target.
+
+The simulation-only assertions were later moved from ``ils_issue_checker``
+to ``ils_issue_dist_checker``, which the formal build never read. After the
+move Yosys elaborates the harness to the same 12 checks and the same flops
+as before, but the proof and cover tasks were not run again.
 
 4.6 Concurrent twins of the slave proofs
 ----------------------------------------
