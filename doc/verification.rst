@@ -119,6 +119,10 @@ random seeds 1 to 4, ``cover_edges``, ``reset_traffic``, ``reset_burst``,
                         0 failed
    ``test-cmac``        285,680 passed,    200 s with vector generation and build
                         0 failed
+   ``lint-issue``,      pass               Verilator ``-Wall`` with each checker as top
+   ``lint-cmac``
+   ``lint``             pass               190 s. It reads the design list only, not the
+                                           checkers
    ``test-top-small``   0 passed,          388 s with the build. Every test fails on
    (11 tests)           11 failed          ``a_axi_ready_after_reset`` alone, and the two
                                            reset tests also on the fourth-edge AXI4
