@@ -112,27 +112,27 @@ random seeds 1 to 4, ``cover_edges``, ``reset_traffic``, ``reset_burst``,
 
 .. table:: Runs with the checkers bound
 
-   ==================== ================== =================================================
-   Target               Result             Notes
-   ==================== ================== =================================================
-   ``test-issue``       339 passed,        2, 4 and 16 lanes, 636 s with the three builds
-                        0 failed
-   ``test-cmac``        285,680 passed,    200 s with vector generation and build
-                        0 failed
-   ``lint-issue``,      pass               Verilator ``-Wall`` with each checker as top
-   ``lint-cmac``
-   ``lint``             pass               190 s. It reads the design list only, not the
-                                           checkers
-   ``test-top-small``   0 passed,          388 s with the build. Every test fails on
-   (11 tests)           11 failed          ``a_axi_ready_after_reset`` alone, and the two
-                                           reset tests also on the fourth-edge AXI4
-                                           handshakes. No issue or complex MAC assertion
-                                           fired
-   ``test-top-small``   0 passed,          794 s with the coverage build. Fails on
-   ``COVERAGE=1``       1 failed           ``a_axi_ready_after_reset`` alone. All 14 cross
-   (``cover_edges``)                       bins of ``cg_q15_saturation`` are hit, read from
-                                           the coverage data file
-   ==================== ================== =================================================
+   ============================ ================== =================================================
+   Target                       Result             Notes
+   ============================ ================== =================================================
+   ``test-issue``               339 passed,        2, 4 and 16 lanes, 636 s with the three builds
+                                0 failed
+   ``test-cmac``                285,680 passed,    200 s with vector generation and build
+                                0 failed
+   ``lint-issue lint-cmac``     pass               Verilator ``-Wall`` with each checker as top
+   ``lint``                     pass               190 s. It reads the design list only, not the
+                                                   checkers
+   ``test-top-small``           0 passed,          11 tests, 388 s with the build. Every test fails
+                                11 failed          on ``a_axi_ready_after_reset`` alone, and the
+                                                   two reset tests also on the fourth-edge AXI4
+                                                   handshakes. No issue or complex MAC assertion
+                                                   fired
+   ``test-top-small``           0 passed,          ``cover_edges`` only, 794 s with the coverage
+                                1 failed           build. Fails on ``a_axi_ready_after_reset``
+                                                   alone. All 14 cross bins of
+                                                   ``cg_q15_saturation`` are hit, read from the
+                                                   coverage data file of ``COVERAGE=1``
+   ============================ ================== =================================================
 
 The first top-level run stopped in 9 of the 11 tests on ``a_reset_idle`` of
 ``ils_cmac_checker`` at the first clock edge. At the top level the unit's
