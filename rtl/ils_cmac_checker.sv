@@ -93,10 +93,13 @@ module ils_cmac_checker
   // Reset
   // ===========================================================================
 
-  // The property samples reset as data, which is not a synchronous reset
+  // The property samples reset as data, which is not a synchronous reset.
+  // The check starts at the second clock. At the top level the reset comes
+  // from the synchronizer, whose output can be low from power-up, and then
+  // the simulator resets the unit's flops only at the first clock.
   /* verilator lint_off SYNCASYNCNET */
   a_reset_idle :
-  assert property (@(posedge clk) !rst_n |-> !cmac_lane_valid_w)
+  assert property (@(posedge clk) ##1 !rst_n |-> !cmac_lane_valid_w)
   else $error("cmac valid asserted during reset");
   /* verilator lint_on SYNCASYNCNET */
 
@@ -167,3 +170,14 @@ module ils_cmac_checker
   cover property (@(posedge clk) disable iff (!rst_n) cmac_lane_valid_w && cmac_lane_flags_w.nv);
 
 endmodule
+
+bind ils_cmac ils_cmac_checker u_cmac_checker (
+  .clk               (clk),
+  .rst_n             (rst_n),
+  .lane_cmac_valid_r (lane_cmac_valid_r),
+  .lane_cmac_ctrl_r  (lane_cmac_ctrl_r),
+  .lane_cmac_a_r     (lane_cmac_a_r),
+  .cmac_lane_valid_w (cmac_lane_valid_w),
+  .cmac_lane_result_w(cmac_lane_result_w),
+  .cmac_lane_flags_w (cmac_lane_flags_w)
+);
