@@ -84,23 +84,6 @@ the MMSE inversion kernel on 1,024 matrices and checks its accuracy. The
 test lists are in the top-level testbench makefile, one run per test and
 seed.
 
-   Target                               Sources
-   ==================================== ============================================
-   ``lint-verilator-<build>``           Design file list
-   ``lint-slang-<build>``               Design file list
-   ``lint-checkers-verilator-<build>``  Design file list and bound checkers
-   ``lint-checkers-slang-<build>``      Design file list and bound checkers
-   ==================================== ============================================
-
-The builds are ``large``, ``small`` and ``formal``. The checkers need no
-waiver file at the top level. Their few inline waivers of unused signals
-each carry a reason. The unit lint targets, which lint each unit alone,
-keep their own waiver files.
-
-On the shared eight-core machine at a load average near 20, ``make -j2
-lint`` took 740 s of wall-clock time. The Verilator lint of the large build
-with the checkers took 565 s of it, of which 144 s was CPU time.
-=======
 ``reset_traffic`` and ``reset_burst`` present requests at the reset release
 and count rising edges from it. The first handshake of each request channel
 must fall exactly on the third edge, as given in 1.2. ``reset_traffic``
@@ -120,7 +103,24 @@ either tool fails its target. The targets are listed below.
 
 .. table:: Lint targets
 
-   ==================================== =====================================
+   ==================================== ============================================
+   Target                               Sources
+   ==================================== ============================================
+   ``lint-verilator-<build>``           Design file list
+   ``lint-slang-<build>``               Design file list
+   ``lint-checkers-verilator-<build>``  Design file list and bound checkers
+   ``lint-checkers-slang-<build>``      Design file list and bound checkers
+   ==================================== ============================================
+
+The builds are ``large``, ``small`` and ``formal``. The checkers need no
+waiver file at the top level. Their few inline waivers of unused signals
+each carry a reason. The unit lint targets, which lint each unit alone,
+keep their own waiver files.
+
+On the shared eight-core machine at a load average near 20, ``make -j2
+lint`` took 740 s of wall-clock time. The Verilator lint of the large build
+with the checkers took 565 s of it, of which 144 s was CPU time.
+
 2 Coverage
 ==========
 
