@@ -33,7 +33,7 @@ module ils_fifo #(
   logic                 push;
   logic                 pop;
 
-  assign push = in_valid && in_ready_q;
+  assign push = in_valid && in_ready;
   assign pop  = out_valid_q && out_ready;
 
   always_comb begin
@@ -54,7 +54,7 @@ module ils_fifo #(
       write_ptr_q <= '0;
       read_ptr_q  <= '0;
       count_q     <= '0;
-      in_ready_q  <= 1'b0;
+      in_ready_q  <= 1'b1;
       out_valid_q <= 1'b0;
     end else begin
       if (push) begin
@@ -79,7 +79,9 @@ module ils_fifo #(
     end
   end
 
-  assign in_ready  = in_ready_q;
+  // Ready is low while the synchronized reset is asserted and high from the
+  // first cycle after it, so a request held across the release is taken then.
+  assign in_ready  = in_ready_q && rst_n;
   assign out_valid = out_valid_q;
   assign out_data  = entry_q[read_ptr_q];
 

@@ -764,12 +764,12 @@ module ils_slave_formal
   // Occupancy, flags and pointers of a flop FIFO agree, and ready rises one
   // cycle after reset
   function automatic logic fifo_sound(int count, int read_ptr, int write_ptr, logic in_ready,
-                                      logic out_valid, int depth, logic settled);
+                                      logic out_valid, int depth);
     int wrapped;
 
     wrapped = (read_ptr + count >= depth) ? read_ptr + count - depth : read_ptr + count;
     return (count <= depth) && (read_ptr < depth) && (write_ptr == wrapped)
-           && (in_ready == ((count != depth) && settled)) && (out_valid == (count != 0));
+           && (in_ready == (count != depth)) && (out_valid == (count != 0));
   endfunction
 
   function automatic int fifo_slot(int read_ptr, int slot, int depth);
@@ -816,24 +816,21 @@ module ils_slave_formal
       int'(u_slave.u_ar_fifo.write_ptr_q),
       u_slave.u_ar_fifo.in_ready_q,
       u_slave.u_ar_fifo.out_valid_q,
-      CMD_DEPTH,
-      settled_q
+      CMD_DEPTH
     ) && fifo_sound(
       int'(u_slave.u_rd_flight.count_q),
       int'(u_slave.u_rd_flight.read_ptr_q),
       int'(u_slave.u_rd_flight.write_ptr_q),
       u_slave.u_rd_flight.in_ready_q,
       u_slave.u_rd_flight.out_valid_q,
-      FLIGHT_DEPTH,
-      settled_q
+      FLIGHT_DEPTH
     ) && fifo_sound(
       int'(u_slave.u_r_fifo.count_q),
       int'(u_slave.u_r_fifo.read_ptr_q),
       int'(u_slave.u_r_fifo.write_ptr_q),
       u_slave.u_r_fifo.in_ready_q,
       u_slave.u_r_fifo.out_valid_q,
-      R_DEPTH,
-      settled_q
+      R_DEPTH
     );
 
     read_credit_ok = int'(u_slave.r_credit_q) + int'(u_slave.u_rd_beat.beat_valid_q)
@@ -944,32 +941,28 @@ module ils_slave_formal
       int'(u_slave.u_aw_fifo.write_ptr_q),
       u_slave.u_aw_fifo.in_ready_q,
       u_slave.u_aw_fifo.out_valid_q,
-      CMD_DEPTH,
-      settled_q
+      CMD_DEPTH
     ) && fifo_sound(
       int'(u_slave.u_w_fifo.count_q),
       int'(u_slave.u_w_fifo.read_ptr_q),
       int'(u_slave.u_w_fifo.write_ptr_q),
       u_slave.u_w_fifo.in_ready_q,
       u_slave.u_w_fifo.out_valid_q,
-      W_DEPTH,
-      settled_q
+      W_DEPTH
     ) && fifo_sound(
       int'(u_slave.u_wr_flight.count_q),
       int'(u_slave.u_wr_flight.read_ptr_q),
       int'(u_slave.u_wr_flight.write_ptr_q),
       u_slave.u_wr_flight.in_ready_q,
       u_slave.u_wr_flight.out_valid_q,
-      FLIGHT_DEPTH,
-      settled_q
+      FLIGHT_DEPTH
     ) && fifo_sound(
       int'(u_slave.u_b_fifo.count_q),
       int'(u_slave.u_b_fifo.read_ptr_q),
       int'(u_slave.u_b_fifo.write_ptr_q),
       u_slave.u_b_fifo.in_ready_q,
       u_slave.u_b_fifo.out_valid_q,
-      B_DEPTH,
-      settled_q
+      B_DEPTH
     );
 
     // started bursts whose response is not queued yet
