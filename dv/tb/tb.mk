@@ -117,3 +117,31 @@ test-top-small test-top-large: test-top-%:
 	  TB_KERNEL_CHECK=$(TB_KERNEL_CHECK) \
 	  bash $(TB_DIR)/ils_tb_run.sh $(BUILD)/$(call tb_folder,$*) $(TB_JOBS) $(TB_TIMEOUT) \
 	  $(TB_TESTS_$*)
+
+# =============================================================================
+# Soak runs, outside CI
+# =============================================================================
+
+# SOAK_SEEDS holds test:first:last ranges. The runs use the CI build of the
+# testbench and its run script, so a soak run and a CI run share one log
+# folder and the later one replaces the results of the earlier.
+SOAK_TRAFFIC := \
+  axi_contention axi_long_incr axi_strobes rready_low axi_decerr pmem_running reset_traffic \
+  reset_burst semaphore_host sem_order sem_data sem_race interrupts stream
+
+SOAK_SEEDS_small ?= random:5:200 random_quiet:102:160 $(addsuffix :2:20,$(SOAK_TRAFFIC))
+SOAK_SEEDS_large ?= random:5:30
+
+soak_range = $(addprefix $(word 1,$(1)):,$(shell seq $(word 2,$(1)) $(word 3,$(1))))
+soak_tests = $(foreach range,$(or $(SOAK_SEEDS),$(SOAK_SEEDS_$(1))),\
+               $(call soak_range,$(subst :, ,$(range))))
+
+.PHONY: soak-top-small soak-top-large
+
+soak-top-small soak-top-large: soak-top-%:
+	@$(MAKE) --no-print-directory $(BUILD)/$(call tb_folder,$*)/Vils_tb_top || \
+	  { echo "FAIL build top_$*"; echo "0 passed, 1 failed"; exit 1; }
+	@TB_TARGET=$@ TB_PYTHON="$(PYTHON)" TB_KERNEL_CASES=$(TB_KERNEL_CASES) \
+	  TB_KERNEL_CHECK=$(TB_KERNEL_CHECK) \
+	  bash $(TB_DIR)/ils_tb_run.sh $(BUILD)/$(call tb_folder,$*) $(TB_JOBS) $(TB_TIMEOUT) \
+	  $(call soak_tests,$*)
