@@ -132,7 +132,11 @@ SOAK_TRAFFIC := \
 SOAK_SEEDS_small ?= random:5:200 random_quiet:102:160 $(addsuffix :2:20,$(SOAK_TRAFFIC))
 SOAK_SEEDS_large ?= random:5:30
 
-soak_range = $(addprefix $(word 1,$(1)):,$(shell seq $(word 2,$(1)) $(word 3,$(1))))
+# A malformed or empty range stops make, so that no soak passes on nothing.
+soak_seq   = $(shell seq $(word 2,$(1)) $(word 3,$(1)) 2>/dev/null)
+soak_range = $(if $(and $(word 3,$(1)),$(if $(word 4,$(1)),,1),$(call soak_seq,$(1))),\
+               $(addprefix $(word 1,$(1)):,$(call soak_seq,$(1))),\
+               $(error SOAK_SEEDS entry '$(subst $(eval) ,:,$(1))' is no test:first:last range))
 soak_tests = $(foreach range,$(or $(SOAK_SEEDS),$(SOAK_SEEDS_$(1))),\
                $(call soak_range,$(subst :, ,$(range))))
 
