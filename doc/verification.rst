@@ -67,6 +67,45 @@ the MMSE inversion kernel on 1,024 matrices and checks its accuracy. The
 test lists are in the top-level testbench makefile, one run per test and
 seed.
 
+Before a release, the random tests and the seeded traffic tests are also
+run on many more seeds than CI uses. ``make soak-top-small`` and
+``make soak-top-large`` run them on the CI build of the testbench, with
+assertions on, through the same run script. Each entry of ``SOAK_SEEDS``
+names a test and a seed range (``random:201:500``), and the default ranges
+are random seeds 5 to 200, random_quiet seeds 102 to 160 and seeds 2 to 20
+of each traffic test on the small build, and random seeds 5 to 30 on the
+large build. The traffic tests are axi_contention, axi_long_incr,
+axi_strobes, rready_low, axi_decerr, pmem_running, reset_traffic,
+reset_burst, semaphore_host, sem_order, sem_data, sem_race, interrupts and
+stream.
+
+The soak runs for this release are listed below, with the number of runs
+at a time (``TB_JOBS``) on the shared machine. No run reported a mismatch
+with the reference model, an assertion failure or a watchdog stop.
+
+.. table:: Soak runs
+
+   ====== ================================================= ==== ===== ====== ====== =======
+   Build  ``SOAK_SEEDS``                                    Jobs Runs  Passed Failed Wall
+   ====== ================================================= ==== ===== ====== ====== =======
+   small  default                                           2    521   521    0      775 s
+   small  random 201 to 500, random_quiet 161 to 300,       1    600   600    0      708 s
+          eight traffic tests 21 to 40
+   small  random 501 to 900, random_quiet 301 to 450,       1    660   660    0      1,117 s
+          five traffic tests 21 to 40, stream 21 to 30
+   small  random 901 to 1200, random_quiet 451 to 550       1    400   400    0      325 s
+   small  random 1201 to 1700, random_quiet 551 to 700      2    650   650    0      707 s
+   large  default                                           2    26    26     0      389 s
+   large  random 31 to 60                                   2    30    30     0      130 s
+   large  random 61 to 120                                  2    60    60     0      251 s
+   ====== ================================================= ==== ===== ====== ====== =======
+
+The second small run covers axi_contention, axi_long_incr, axi_strobes,
+rready_low, reset_traffic, reset_burst, sem_race and interrupts, and the
+third covers the other five traffic tests and stream. The wall times leave
+out the builds, which took 242 s for the small testbench and 1,316 s for
+the large one at ``TB_BUILD_JOBS=2``.
+
 2 Coverage
 ==========
 
