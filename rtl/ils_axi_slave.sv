@@ -160,6 +160,16 @@ module ils_axi_slave
     ar_in_cmd.burst = s_axi_arburst;
   end
 
+  // Host readies are low while the synchronized reset is asserted. The reset
+  // enters the port outputs only, to keep it out of the queue logic.
+  logic aw_fifo_room;
+  logic w_fifo_room;
+  logic ar_fifo_room;
+
+  assign s_axi_awready = aw_fifo_room && rst_n;
+  assign s_axi_wready  = w_fifo_room && rst_n;
+  assign s_axi_arready = ar_fifo_room && rst_n;
+
   ils_fifo #(
     .entry_t(axi_cmd_t),
     .DEPTH  (CMD_DEPTH)
@@ -168,7 +178,7 @@ module ils_axi_slave
     .rst_n    (rst_n),
     .in_valid (s_axi_awvalid),
     .in_data  (aw_in_cmd),
-    .in_ready (s_axi_awready),
+    .in_ready (aw_fifo_room),
     .out_valid(aw_fifo_valid),
     .out_data (aw_fifo_cmd),
     .out_ready(aw_fifo_ready)
@@ -182,7 +192,7 @@ module ils_axi_slave
     .rst_n    (rst_n),
     .in_valid (s_axi_wvalid),
     .in_data  (w_in_entry),
-    .in_ready (s_axi_wready),
+    .in_ready (w_fifo_room),
     .out_valid(w_fifo_valid),
     .out_data (w_fifo_entry),
     .out_ready(w_fifo_ready)
@@ -196,7 +206,7 @@ module ils_axi_slave
     .rst_n    (rst_n),
     .in_valid (s_axi_arvalid),
     .in_data  (ar_in_cmd),
-    .in_ready (s_axi_arready),
+    .in_ready (ar_fifo_room),
     .out_valid(ar_fifo_valid),
     .out_data (ar_fifo_cmd),
     .out_ready(ar_fifo_ready)
@@ -476,8 +486,10 @@ module ils_axi_slave
     .out_ready(s_axi_bready)
   );
 
-  assign s_axi_bid   = b_head.id;
-  assign s_axi_bresp = b_head.resp;
+  // Queue storage has no reset, so response fields read zero while no
+  // response is offered.
+  assign s_axi_bid   = s_axi_bvalid ? b_head.id : '0;
+  assign s_axi_bresp = s_axi_bvalid ? b_head.resp : '0;
 
   // A burst reserves its response entry when it starts
   assign b_release   = s_axi_bvalid && s_axi_bready;
@@ -591,9 +603,9 @@ module ils_axi_slave
     .out_ready(s_axi_rready)
   );
 
-  assign s_axi_rid   = r_head.id;
-  assign s_axi_rresp = r_head.resp;
-  assign s_axi_rlast = r_head.last;
+  assign s_axi_rid   = s_axi_rvalid ? r_head.id : '0;
+  assign s_axi_rresp = s_axi_rvalid ? r_head.resp : '0;
+  assign s_axi_rlast = s_axi_rvalid && r_head.last;
   assign s_axi_rdata = r_head.data;
 
   // A beat reserves its read buffer entry before it is offered

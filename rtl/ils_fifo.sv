@@ -33,7 +33,7 @@ module ils_fifo #(
   logic                 push;
   logic                 pop;
 
-  assign push = in_valid && in_ready;
+  assign push = in_valid && in_ready_q;
   assign pop  = out_valid_q && out_ready;
 
   always_comb begin
@@ -79,9 +79,9 @@ module ils_fifo #(
     end
   end
 
-  // Ready is low while the synchronized reset is asserted and high from the
-  // first cycle after it, so a request held across the release is taken then.
-  assign in_ready  = in_ready_q && rst_n;
+  // Ready resets high, so an empty queue takes a request in the first cycle
+  // after reset. A host port masks it with the reset itself.
+  assign in_ready  = in_ready_q;
   assign out_valid = out_valid_q;
   assign out_data  = entry_q[read_ptr_q];
 
