@@ -17,7 +17,7 @@ module ils_gates_tb;
   localparam integer RUN_LIMIT = 20000;
   localparam integer TEST_LIMIT = 200000;
   localparam integer REPORT_LIMIT = 10;
-  localparam integer CONTROL_W = 19;
+  localparam integer CONTROL_PORTS = 18;
 
   localparam [31:0] PMEM_BASE = 32'h0002_0000;
   localparam [3:0] WRITE_ID = 4'h3;
@@ -155,9 +155,19 @@ module ils_gates_tb;
   // Result accounting
   // ===========================================================================
 
-  integer errors = 0;
-  integer x_errors = 0;
-  integer cycle = 0;
+  integer                     errors = 0;
+  integer                     x_errors = 0;
+  reg     [CONTROL_PORTS-1:0] reset_unknown = '0;
+  integer                     cycle = 0;
+
+  function automatic integer ports_set(input [CONTROL_PORTS-1:0] ports);
+    integer index;
+    begin
+      ports_set = 0;
+      for (index = 0; index < CONTROL_PORTS; index = index + 1)
+      ports_set = ports_set + ports[index];
+    end
+  endfunction
 
   task automatic fail(input [8*200-1:0] message);
     begin
@@ -168,9 +178,10 @@ module ils_gates_tb;
 
   task automatic finish_test;
     begin
-      $display("gates: %0d cycles, %0d errors, %0d cycles with an unknown control output", cycle,
-               errors, x_errors);
-      if (errors == 0 && x_errors == 0) $display("gates: PASS");
+      $display("gates: %0d control ports unknown at reset, %0d cycles with an unknown control port",
+               ports_set(reset_unknown), x_errors);
+      $display("gates: %0d cycles, %0d errors", cycle, errors);
+      if (errors == 0 && x_errors == 0 && reset_unknown == 0) $display("gates: PASS");
       else $display("gates: FAIL");
       $finish;
     end
@@ -188,44 +199,84 @@ module ils_gates_tb;
   // Unknown control outputs
   // ===========================================================================
 
-  // Valid, ready, response and interrupt are checked in every cycle, and IDs
-  // and last only while their valid is high.
-  reg check_en = 1'b0;
+  // One flag per control port, set while any bit of the port is X or Z
+  wire [CONTROL_PORTS-1:0] control_unknown;
 
-  wire [CONTROL_W-1:0] control_always = {
-    s_axi_awready,
-    s_axi_wready,
-    s_axi_bvalid,
-    s_axi_bresp,
-    s_axi_arready,
-    s_axi_rvalid,
-    s_axi_rresp,
-    s_axil_awready,
-    s_axil_wready,
-    s_axil_bvalid,
-    s_axil_bresp,
-    s_axil_arready,
-    s_axil_rvalid,
-    s_axil_rresp,
-    irq
+  assign control_unknown[0]  = ^s_axi_awready === 1'bx;
+  assign control_unknown[1]  = ^s_axi_wready === 1'bx;
+  assign control_unknown[2]  = ^s_axi_bvalid === 1'bx;
+  assign control_unknown[3]  = ^s_axi_bresp === 1'bx;
+  assign control_unknown[4]  = ^s_axi_bid === 1'bx;
+  assign control_unknown[5]  = ^s_axi_arready === 1'bx;
+  assign control_unknown[6]  = ^s_axi_rvalid === 1'bx;
+  assign control_unknown[7]  = ^s_axi_rresp === 1'bx;
+  assign control_unknown[8]  = ^s_axi_rid === 1'bx;
+  assign control_unknown[9]  = ^s_axi_rlast === 1'bx;
+  assign control_unknown[10] = ^s_axil_awready === 1'bx;
+  assign control_unknown[11] = ^s_axil_wready === 1'bx;
+  assign control_unknown[12] = ^s_axil_bvalid === 1'bx;
+  assign control_unknown[13] = ^s_axil_bresp === 1'bx;
+  assign control_unknown[14] = ^s_axil_arready === 1'bx;
+  assign control_unknown[15] = ^s_axil_rvalid === 1'bx;
+  assign control_unknown[16] = ^s_axil_rresp === 1'bx;
+  assign control_unknown[17] = ^irq === 1'bx;
+
+  function automatic [8*16-1:0] control_name(input integer index);
+    case (index)
+      0:       control_name = "s_axi_awready";
+      1:       control_name = "s_axi_wready";
+      2:       control_name = "s_axi_bvalid";
+      3:       control_name = "s_axi_bresp";
+      4:       control_name = "s_axi_bid";
+      5:       control_name = "s_axi_arready";
+      6:       control_name = "s_axi_rvalid";
+      7:       control_name = "s_axi_rresp";
+      8:       control_name = "s_axi_rid";
+      9:       control_name = "s_axi_rlast";
+      10:      control_name = "s_axil_awready";
+      11:      control_name = "s_axil_wready";
+      12:      control_name = "s_axil_bvalid";
+      13:      control_name = "s_axil_bresp";
+      14:      control_name = "s_axil_arready";
+      15:      control_name = "s_axil_rvalid";
+      16:      control_name = "s_axil_rresp";
+      default: control_name = "irq";
+    endcase
+  endfunction
+
+  // Every control port must be known at the end of reset. While running, the
+  // ID and last ports are checked only while their valid is high.
+  // s_axi_bid, s_axi_rid and s_axi_rlast
+  localparam [CONTROL_PORTS-1:0] PAYLOAD_PORTS = 18'h00310;
+
+  reg                      check_en = 1'b0;
+  wire [CONTROL_PORTS-1:0] control_run_mask;
+
+  assign control_run_mask = ~PAYLOAD_PORTS | {
+    8'b0, s_axi_rvalid === 1'b1, s_axi_rvalid === 1'b1, 3'b0, s_axi_bvalid === 1'b1, 4'b0
   };
 
+  task automatic list_unknown(input [CONTROL_PORTS-1:0] unknown, input [8*24-1:0] phase);
+    integer index;
+    begin
+      for (index = 0; index < CONTROL_PORTS; index = index + 1)
+      if (unknown[index])
+        $display("ERROR cycle %0d: %0s unknown %0s", cycle, control_name(index), phase);
+    end
+  endtask
+
+  task automatic check_reset_outputs(input [8*24-1:0] phase);
+    begin
+      reset_unknown = reset_unknown | control_unknown;
+      list_unknown(control_unknown, phase);
+    end
+  endtask
+
   always @(negedge clk) begin
-    if (check_en) begin
-      if (^control_always === 1'bx ||
-          (s_axi_bvalid && ^s_axi_bid === 1'bx) ||
-          (s_axi_rvalid && ^{s_axi_rid, s_axi_rlast} === 1'bx)) begin
-        x_errors = x_errors + 1;
-        if (x_errors <= REPORT_LIMIT)
-          $display(
-            "ERROR cycle %0d: unknown control output %b bid %b rid %b rlast %b",
-            cycle,
-            control_always,
-            s_axi_bid,
-            s_axi_rid,
-            s_axi_rlast
-          );
-      end
+    if (check_en && (control_unknown & control_run_mask) != 0) begin
+      x_errors = x_errors + 1;
+      if (x_errors <= REPORT_LIMIT)
+        list_unknown(control_unknown & control_run_mask, "while running");
     end
   end
 
@@ -508,9 +559,12 @@ module ils_gates_tb;
 
     // Reset from an unknown state
     repeat (RESET_CYCLES) @(negedge clk);
+    check_reset_outputs("in reset");
     rst_n    = 1'b1;
     check_en = 1'b1;
     repeat (4) @(negedge clk);
+    check_reset_outputs("after reset");
+    $display("gates: %0d control ports unknown at reset", ports_set(reset_unknown));
 
     axil_expect(REG_ID, ID_VALUE, "ID");
     axil_expect(REG_CONFIG, CONFIG_VALUE, "CONFIG");
