@@ -14,6 +14,11 @@ GATES_RTL     := $(shell cat $(RTL_F))
 
 .PHONY: synth-gates test-gates
 
+# Wall time and peak memory of one step, read from its time -v report
+gates_figures = awk -v step='$(1)' '/Elapsed/ {wall = $$NF} /Maximum resident/ {peak = $$NF} \
+  END {if (wall == "" || peak == "") {print "test-gates: no figures for " step; exit 1} \
+  printf "test-gates: %-10s %s wall, %.0f MB peak\n", step, wall, peak / 1024}' $(2)
+
 # =============================================================================
 # Synthesis
 # =============================================================================
@@ -33,8 +38,8 @@ $(GATES_NETLIST): $(GATES_RTL) $(RTL_F) dv/gates/ils_gates.ys
 	  tee -q -o $(GATES_BUILD)/stat.txt stat; \
 	  write_verilog -noattr $@.tmp)'
 	@mv $@.tmp $@
-	@grep -E "Elapsed|Maximum resident" $(GATES_BUILD)/synth.time
-	@grep -E "^ +[0-9]+ +cells$$|Number of cells" $(GATES_BUILD)/stat.txt | tail -1
+	@$(call gates_figures,synthesis,$(GATES_BUILD)/synth.time)
+	@grep -E "^ +[0-9]+ +cells$$" $(GATES_BUILD)/stat.txt | tail -1
 
 # =============================================================================
 # Case files
@@ -84,6 +89,8 @@ test-gates: $(GATES_NETLIST) $(GATES_CASES) $(GATES_CASE_BIN) dv/gates/ils_gates
 	  $(VVP) -n $(GATES_BUILD)/ils_gates_tb.vvp +cases=$(GATES_CASE_DIR) > $(GATES_BUILD)/sim.log 2>&1 || \
 	  { tail -20 $(GATES_BUILD)/sim.log; exit 1; }
 	@grep -E "^(ERROR|gates:)|^  " $(GATES_BUILD)/sim.log
-	@grep -h -E "Elapsed|Maximum resident" $(GATES_BUILD)/compile.time $(GATES_BUILD)/sim.time
+	@$(call gates_figures,synthesis,$(GATES_BUILD)/synth.time)
+	@$(call gates_figures,compile,$(GATES_BUILD)/compile.time)
+	@$(call gates_figures,simulation,$(GATES_BUILD)/sim.time)
 	@grep -q "^gates: PASS$$" $(GATES_BUILD)/sim.log || { echo "test-gates: FAIL, log $(GATES_BUILD)/sim.log"; exit 1; }
 	@echo "test-gates: PASS"
