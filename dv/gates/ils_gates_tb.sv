@@ -565,6 +565,7 @@ module ils_gates_tb;
     repeat (4) @(negedge clk);
     check_reset_outputs("after reset");
     $display("gates: %0d control ports unknown at reset", ports_set(reset_unknown));
+    $fflush;
 
     axil_expect(REG_ID, ID_VALUE, "ID");
     axil_expect(REG_CONFIG, CONFIG_VALUE, "CONFIG");
@@ -584,6 +585,7 @@ module ils_gates_tb;
       if (resp !== RESP_OKAY) fail("data write not OKAY");
     end
     $display("gates: loaded at cycle %0d", cycle);
+    $fflush;
 
     // Run to the done interrupt
     axil_write(REG_IRQ_ENABLE, 32'h3);
@@ -596,6 +598,7 @@ module ils_gates_tb;
       finish_test;
     end
     $display("gates: done interrupt %0d cycles after START", cycle - run_start);
+    $fflush;
 
     axil_expect(REG_STATUS, status_image[0], "STATUS");
     axil_expect(REG_FAULT, 32'h0, "FAULT");
