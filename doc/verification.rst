@@ -906,14 +906,61 @@ The rows that are not killed are listed below.
 
 ``make test-gates`` synthesizes the small build with Yosys and runs one
 top-level test on the gate netlist in Icarus Verilog. The RTL is read with
-the slang front end and ``SYNTHESIS`` defined, as for elaboration, and
-mapped with the generic ``synth -flatten`` script to Yosys's internal cell
-library. No technology library is used. The data memory wrappers of the
-small build are behavioural and become flops. Program memory uses the
-``fakeram_256x128`` macro in both builds, so its eight instances stay black
-boxes read from their Liberty files. The netlist is written to
-``gates/ils_vdsp_small.v`` in the build folder, and ``make synth-gates``
-runs this step alone.
+the slang front end and ``SYNTHESIS`` defined, as for elaboration, and the
+design is flattened. The coarse steps of the generic ``synth`` script run
+unchanged, and the fine steps follow the same script with two differences.
+Flops with an enable or a synchronous reset are unmapped with ``dffunmap``
+into plain flops behind a multiplexer, as a library without enable flops
+would need, so an unknown enable makes the flop unknown. The flops are also
+kept as words instead of being split into bits. The rest of the logic is
+mapped by ABC to Yosys's internal gate library, and the script asserts that
+nothing but these gates, plain flops and the memory macros is left. No
+technology library is used. The data memory wrappers of the small build are
+behavioural and become flops. Program memory uses the ``fakeram_256x128``
+macro in both builds, so its eight instances stay black boxes read from
+their Liberty files. Internal vectors are split into single-bit wires, and
+the netlist is written with expressions to ``gates/ils_vdsp_small.v`` in the
+build folder. Every gate is then a continuous assignment and every flop word
+one clocked process. ``make synth-gates`` runs this step alone.
+
+The netlist form avoids two costs of Icarus elaboration. Icarus links every
+clocked process into the clock net and every bit select into the net of its
+vector, and each link walks the net, so elaboration time grows with the
+square of the flop processes and with the square of the bit selects of one
+vector.
+The bit-flop netlist has 129,859 flop processes, and one lane bus of the
+word-flop netlist is read bit by bit 65,286 times before it is split. The
+measurements that set the form are listed below. Apart from the first row
+they were taken on generated netlists of two-input gates written the way
+Yosys writes them.
+
+.. table:: Icarus compile time by netlist form
+
+   ======================================================= ================= =========
+   Netlist                                                 Compile           Peak
+   ======================================================= ================= =========
+   Small build, bit flops, flat                            not done, 15 min  n/a
+   25,000 gates, 3,571 flop processes                      8.8 s             95 MB
+   50,000 gates, 7,142 flop processes                      72 s              183 MB
+   100,000 gates, 14,285 flop processes                    319 s             357 MB
+   50,000 gates, no flops                                  4.8 s             152 MB
+   200,000 gates, no flops                                 14.7 s            587 MB
+   50,000 gates, 7,142 flop cells, gates as expressions    29.5 s            218 MB
+   50,000 gates, 7,142 flop cells, gates as cells          31.2 s            435 MB
+   10 modules of 10,000 gates and 1,428 flop processes     28.7 s            368 MB
+   20 modules of 10,000 gates and 1,428 flop processes     138 s             729 MB
+   50,000 gates on single-bit wires                        5.5 s             218 MB
+   50,000 gates on bits of 256-bit vectors                 17.3 s            253 MB
+   50,000 gates on bits of 4,096-bit vectors               288 s             254 MB
+   ======================================================= ================= =========
+
+Gate count costs little, and splitting the design into modules does not
+help, because every flop of every module joins the one clock net. Keeping
+the hierarchy would not shrink the netlist text either. The slang front end
+with ``--keep-hierarchy`` makes a separate module for each of the 484
+instances of the small build, so the four lanes share no definition. Gates
+written as cell instances cost twice the memory of expressions for the same
+time.
 
 The testbench replaces the macro with its own model. The model writes
 without touching the read data, holds the read data while idle and
@@ -925,23 +972,31 @@ word and drives unknown read data while idle.
 -------------
 
 The testbench is plain SystemVerilog that Icarus accepts, and it is compiled
-with Yosys's ``simcells.v`` and ``simlib.v``. No flop or memory of the
-netlist or the macro model has an initial value, so simulation starts with
-every state bit unknown. ``rst_n`` is held low for 10 cycles. From its
-release to the end of the test the outputs below are sampled at every
-falling clock edge, and an unknown or floating bit fails the test.
+with Yosys's ``simcells.v`` and ``simlib.v``, although the netlist uses none
+of their cells. No flop or memory of the netlist or the macro model has an
+initial value, so simulation starts with every state bit unknown. ``rst_n``
+is held low for 10 cycles.
 
-.. table:: Control outputs checked for unknown values
+The control ports are the valid, ready, response, ID and last outputs of
+both host ports and ``irq``. The read data of both ports is checked against
+expected values by the test instead. Every control port is sampled at the
+falling clock edge of the last reset cycle and again four cycles after the
+release of ``rst_n``, when the synchronized reset has ended. Each port with
+an unknown or floating bit at either point is listed by name and fails the
+test. From the release to the end of the test the ports are also sampled at
+every falling edge as shown below.
 
-   ============================================================== ==================
-   Outputs                                                        Checked
-   ============================================================== ==================
-   ``s_axi_awready wready bvalid bresp arready rvalid rresp``     every cycle
-   ``s_axil_awready wready bvalid bresp arready rvalid rresp``    every cycle
-   ``irq``                                                        every cycle
-   ``s_axi_bid``                                                  while ``bvalid``
-   ``s_axi_rid rlast``                                            while ``rvalid``
-   ============================================================== ==================
+.. table:: Control ports
+
+   ============================================================== ================== ==================
+   Ports                                                          At reset           While running
+   ============================================================== ================== ==================
+   ``s_axi_awready wready bvalid bresp arready rvalid rresp``     checked            every cycle
+   ``s_axil_awready wready bvalid bresp arready rvalid rresp``    checked            every cycle
+   ``irq``                                                        checked            every cycle
+   ``s_axi_bid``                                                  checked            while ``bvalid``
+   ``s_axi_rid rlast``                                            checked            while ``rvalid``
+   ============================================================== ================== ==================
 
 The test reads ID, CONFIG and STATUS, writes the program to program memory
 and the input image to data memory in INCR bursts of 16 beats, enables both
@@ -983,27 +1038,42 @@ fails when they differ from the committed files.
 6.4 Results
 -----------
 
-Synthesis is the long step. It runs as one Yosys process and should be
-started detached. The measurements of the first run are given below. The
-machine carried a load average of 20 to 30 on its eight cores during the
-run.
+Synthesis runs as one Yosys process, and the whole target should be started
+detached. The figures below are from one run of
+``make test-gates BUILD=<folder>`` on the machine while layout runs and
+other tests shared it at a load average of 17 to 26 on its eight cores.
 
-.. table:: First synthesis run of the small build
+.. table:: Gate-level run of the small build
 
    ============================================ ====================
    Quantity                                     Value
    ============================================ ====================
-   Cells, without the program memory macros     984,815
-   Flops among them                             129,859
-   Netlist size                                 109 MB
-   Wall time                                    1 h 17 min
-   ABC share of the wall time                   20 min
-   Peak resident memory                         3.8 GB
+   Cells, without the program memory macros     1,063,370
+   Flop words (processes) among them            7,627
+   Flop bits                                    131,339
+   Netlist size                                 145 MB
+   Synthesis wall time                          47 min 42 s
+   Synthesis peak resident memory               4.1 GB
+   Icarus parse and elaboration                 under 2 min 30 s
+   Icarus compile in all                        not done, 21 min
+   Icarus compile resident memory               4.4 GB
+   Simulation                                   not started
    ============================================ ====================
 
+The run therefore has no verdict yet. Icarus parsed and elaborated the
+netlist in less than 2 min 30 s and then spent the rest of the time in code
+generation, where every signal that a clocked process reads or writes is
+found by a linear search of the signals of its scope. The flat scope holds
+1,353,644 wires after the split into single-bit wires, and the flop
+processes name about 139,000 of them, one per bit of their data inputs and
+one per output word. A hierarchical netlist would keep each search within
+one instance and is the next form to measure. It has not been tried.
+
+From the RTL, ``s_axi_bid bresp rid rresp rlast`` are driven from FIFO
+storage that has no reset, so the reset check is expected to list these
+five ports until the storage is reset. This has not been confirmed by a
+gate-level run.
+
 Most flops hold data memory, which takes 65,536 bits in the small build.
-The first Icarus compile of this netlist had run for 22 minutes and held
-3.8 GB without finishing when this section was written. The run time and
-the verdict of the gate-level test are therefore not known yet, and
-``make test-gates`` prints both when it completes. The target is not part
-of CI.
+``make test-gates`` prints the wall time and peak memory of each step and
+the verdict. The target is not part of CI.

@@ -194,10 +194,14 @@ Each line is a failing test, a missed target or a feature not yet built.
   have not finished a layout. Each unit run assumes 30 % of
   the cycle outside the unit on every port, so paths between units are not
   covered.
-- Gate-level run: `make test-gates` synthesizes the small build (984,815
-  generic cells, 77 minutes) but the Icarus compile of the netlist had not
-  finished after an hour, so there is no verdict yet on the test or on the
-  control outputs after reset from unknown values.
+- Gate-level run: `make test-gates` has no verdict yet. Synthesis of the
+  small build now takes 48 minutes and 4.1 GB (1,063,370 generic cells,
+  flops kept as 7,627 words), and Icarus elaborates the netlist in under
+  three minutes, but its code generation searches the 1.35 million wires of
+  the flat scope once for each flop bit and had not finished after 21
+  minutes. A hierarchical netlist has not been tried. From the RTL, the
+  AXI4 response, ID and last outputs come from FIFO storage without reset,
+  so the reset check is expected to list them.
 - The top-level testbench drives a falling edge on the port reset, but a
   reset synchronizer flop that starts at zero in simulation gives the units
   behind it no falling edge, so they reset only at the first clock edge.
