@@ -1054,25 +1054,38 @@ other tests shared it at a load average of 17 to 26 on its eight cores.
    Netlist size                                 145 MB
    Synthesis wall time                          47 min 42 s
    Synthesis peak resident memory               4.1 GB
-   Icarus parse and elaboration                 under 2 min 30 s
-   Icarus compile in all                        not done, 21 min
-   Icarus compile resident memory               4.4 GB
-   Simulation                                   not started
+   Icarus compile wall time                     22 min 54 s
+   Icarus compile peak resident memory          4.4 GB
+   Simulation wall time, 1,787 cycles           3 min 51 s
+   Simulation peak resident memory              1.2 GB
+   Whole target wall time                       1 h 14 min 28 s
    ============================================ ====================
 
-The run therefore has no verdict yet. Icarus parsed and elaborated the
-netlist in less than 2 min 30 s and then spent the rest of the time in code
-generation, where every signal that a clocked process reads or writes is
-found by a linear search of the signals of its scope. The flat scope holds
-1,353,644 wires after the split into single-bit wires, and the flop
-processes name about 139,000 of them, one per bit of their data inputs and
-one per output word. A hierarchical netlist would keep each search within
-one instance and is the next form to measure. It has not been tried.
+Icarus parsed and elaborated the netlist in less than 2 min 30 s. The rest
+of the compile is code generation, where every signal that a clocked
+process reads or writes is found by a linear search of the signals of its
+scope. The flat scope holds 1,353,644 wires after the split, and the flop
+processes name about 139,000 of them. A hierarchical netlist would keep
+each search within one instance and has not been tried.
 
-From the RTL, ``s_axi_bid bresp rid rresp rlast`` are driven from FIFO
-storage that has no reset, so the reset check is expected to list these
-five ports until the storage is reset. This has not been confirmed by a
-gate-level run.
+The verdict of this run is FAIL. The functional part passed. Every register
+read matched, the done interrupt came 404 cycles after START and all 384
+result beats matched the expected image. The reset check failed, as listed
+below. The five ports are driven from the storage of the response and read
+data FIFOs of the AXI4 slave, which has no reset. The two response ports,
+which are checked in every cycle, were unknown in 1,225 cycles of the test.
+
+.. table:: Control ports unknown at reset
+
+   ===================================== ===================== =====================
+   Port                                  In reset (cycle 10)   After reset (cycle 14)
+   ===================================== ===================== =====================
+   ``s_axi_bresp``                       unknown               unknown
+   ``s_axi_bid``                         unknown               unknown
+   ``s_axi_rresp``                       unknown               unknown
+   ``s_axi_rid``                         unknown               unknown
+   ``s_axi_rlast``                       unknown               unknown
+   ===================================== ===================== =====================
 
 Most flops hold data memory, which takes 65,536 bits in the small build.
 ``make test-gates`` prints the wall time and peak memory of each step and

@@ -194,14 +194,13 @@ Each line is a failing test, a missed target or a feature not yet built.
   have not finished a layout. Each unit run assumes 30 % of
   the cycle outside the unit on every port, so paths between units are not
   covered.
-- Gate-level run: `make test-gates` has no verdict yet. Synthesis of the
-  small build now takes 48 minutes and 4.1 GB (1,063,370 generic cells,
-  flops kept as 7,627 words), and Icarus elaborates the netlist in under
-  three minutes, but its code generation searches the 1.35 million wires of
-  the flat scope once for each flop bit and had not finished after 21
-  minutes. A hierarchical netlist has not been tried. From the RTL, the
-  AXI4 response, ID and last outputs come from FIFO storage without reset,
-  so the reset check is expected to list them.
+- Gate-level run: `make test-gates` fails its reset check. The AXI4
+  outputs `s_axi_bresp bid rresp rid rlast` are unknown in reset and after
+  it, because they come from FIFO storage without reset, and the two
+  response ports stay unknown for 1,225 cycles of the test. The functional
+  part passes (all 384 result beats and every register read match). The
+  run took 1 h 14 min at a peak of 4.4 GB (synthesis 48 min, Icarus compile
+  23 min, simulation 4 min).
 - The top-level testbench drives a falling edge on the port reset, but a
   reset synchronizer flop that starts at zero in simulation gives the units
   behind it no falling edge, so they reset only at the first clock edge.
