@@ -1077,15 +1077,15 @@ which are checked in every cycle, were unknown in 1,225 cycles of the test.
 
 .. table:: Control ports unknown at reset
 
-   ===================================== ===================== =====================
+   ===================================== ===================== ======================
    Port                                  In reset (cycle 10)   After reset (cycle 14)
-   ===================================== ===================== =====================
+   ===================================== ===================== ======================
    ``s_axi_bresp``                       unknown               unknown
    ``s_axi_bid``                         unknown               unknown
    ``s_axi_rresp``                       unknown               unknown
    ``s_axi_rid``                         unknown               unknown
    ``s_axi_rlast``                       unknown               unknown
-   ===================================== ===================== =====================
+   ===================================== ===================== ======================
 
 Most flops hold data memory, which takes 65,536 bits in the small build.
 ``make test-gates`` prints the wall time and peak memory of each step and
