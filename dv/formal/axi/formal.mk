@@ -5,7 +5,11 @@
 SBY                ?= sby
 FORMAL_AXI_BUILD   := $(BUILD)/formal/axi
 FORMAL_AXI_RTL     ?= rtl
-FORMAL_AXI_TIMEOUT ?= 600
+
+# The bounded slave proofs take five to ten minutes each when the machine is
+# shared, so a proof is stopped only after 25 minutes.
+FORMAL_AXI_TIMEOUT ?= 1500
+
 FORMAL_AXI_PROOFS  := arb_grant slave_write slave_write_flow slave_read slave_read_flow
 
 FORMAL_TARGETS += formal-axi

@@ -147,32 +147,59 @@ path.
 
 ### Layout
 
-`make pnr` lays the core out unit by unit (the list and sizes are in the
-layout makefile), each unit with 30 % of the cycle assumed outside it on
-every port. The units below have been laid out, each with every net
-routed, no router violation and the worst slack shown at the slow (WC) and
-fast (BC) corners.
+`make pnr` lays the core out unit by unit, each unit with 30 % of the cycle
+assumed outside it on every port. The whole core and one complex MAC slot
+are past 40,000 cells, so the slot is laid out as its binary32 FMA, and the
+permute unit and the sub-bank arbiter at four lanes. Every other unit has
+the size it has in the large build. The list is below, with the result of
+the last run of each unit.
+
+| Unit | Size | Result | Make target |
+|------|------|--------|-------------|
+| `ils_debug` | large build | clean | `pnr UNIT=debug` |
+| `ils_acc` | large build | clean | `pnr UNIT=acc` |
+| `ils_lsu` | large build | clean | `pnr UNIT=lsu` |
+| `ils_dmem` | large build, eight 256 x 32 macros | clean | `pnr UNIT=dmem` |
+| `ils_bank_arb` | four lanes | clean | `pnr UNIT=bank_arb4` |
+| `ils_pmem` | large build, eight 256 x 128 macros | fails clock tree synthesis (hold) | `pnr UNIT=pmem` |
+| `ils_fetch` | large build | clean | `pnr UNIT=fetch` |
+| `ils_csr` | large build | clean | `pnr UNIT=csr` |
+| `ils_issue` | large build | no result, detailed routing killed for memory | `pnr UNIT=issue` |
+| `ils_axi_slave` | large build | AXI_SLAVE_RESULT | `pnr UNIT=axi_slave` |
+| `ils_vrf` | large build | VRF_RESULT | `pnr UNIT=vrf` |
+| `ils_sfu` | large build | SFU_RESULT | `pnr UNIT=sfu` |
+| `ils_permute` | four lanes | no result, detailed routing killed for memory | `pnr UNIT=permute4` |
+| `ils_fma` | binary32 | clean | `pnr UNIT=fma` |
+
+A clean run has every net routed, no router violation and no negative
+setup or hold slack at the slow (WC) and fast (BC) corners. The clean runs
+are listed below with their worst slack.
 
 | Unit | Cells after layout | WC setup | WC hold | BC setup | BC hold | Make target |
 |------|-------|----------|---------|----------|---------|-------------|
 | `ils_debug` | 340 | +752.8 ps | +20.6 ps | +888.9 ps | +23.0 ps | `pnr UNIT=debug` |
 | `ils_acc` | 1,879 | +503.8 ps | +52.4 ps | +738.0 ps | +37.7 ps | `pnr UNIT=acc` |
 | `ils_lsu` | 2,252 | +1,093.1 ps | +13.0 ps | +1,447.2 ps | +17.2 ps | `pnr UNIT=lsu` |
-| `ils_dmem` (eight 256 x 32 macros) | 2,717 | +1,027.5 ps | +25.9 ps | +1,365.2 ps | +15.0 ps | `pnr UNIT=dmem` |
-| `ils_fma` (one binary32 FMA of a MAC slot) | 9,489 | +39.3 ps | +14.3 ps | +952.4 ps | +16.5 ps | `pnr UNIT=fma` |
-| `ils_fetch` (fetch and loop sequencer) | 6,724 | +492.4 ps | +14.4 ps | +1,165.6 ps | +19.4 ps | `pnr UNIT=fetch` |
-| `ils_csr` (register block, counters, semaphores) | 11,466 | +129.6 ps | +6.9 ps | +864.7 ps | +15.2 ps | `pnr UNIT=csr` |
+| `ils_dmem` | 2,717 | +1,027.5 ps | +25.9 ps | +1,365.2 ps | +15.0 ps | `pnr UNIT=dmem` |
+| `ils_bank_arb` (four lanes) | 1,671 | +460.4 ps | 0.0 ps | +764.7 ps | 0.0 ps | `pnr UNIT=bank_arb4` |
+| `ils_fma` (binary32) | 9,489 | +39.3 ps | +14.3 ps | +952.4 ps | +16.5 ps | `pnr UNIT=fma` |
+| `ils_fetch` | 6,724 | +492.4 ps | +14.4 ps | +1,165.6 ps | +19.4 ps | `pnr UNIT=fetch` |
+| `ils_csr` | 11,466 | +129.6 ps | +6.9 ps | +864.7 ps | +15.2 ps | `pnr UNIT=csr` |
+
+The zero hold slack of the sub-bank arbiter is a port-to-port path. Read
+data from the lanes passes through the unit without a flop, so the 25 ps
+minimum input delay meets the 25 ps output hold requirement exactly.
 
 ## Known issues
 
 Each line is a failing test, a missed target or a feature not yet built.
 
-- CI time: a full `bash .ci/run` on a clean clone took 5,314 s (lint and
-  elab 235 s, `test COVERAGE=1` 2,385 s, coverage 8 s, formal 352 s,
-  mutants 2,328 s) on this eight-core machine while layout runs and a
-  gate-level compile shared it at a load average of 15 to 40. The aim is
-  half an hour, so the run is about three times over it. The top-level
-  coverage builds and the planted-fault builds take most of it.
+- CI time: the aim is half an hour. The last CI run of the landed tree
+  took 3,766 s. A check of `.ci/run` on a clean clone of this tree (before
+  its last AXI4 slave change, and with lint at four jobs and model builds at
+  three) took CI_LOCAL_TIME on this eight-core machine while layout runs and
+  synthesis shared it. The top-level coverage builds and the planted-fault
+  builds take most of it.
 - Planted faults: the waivers of m02 and m06 rest on argument, because
   their eqy proofs did not close, and they are the two waivers the table
   allows.
@@ -183,26 +210,20 @@ Each line is a failing test, a missed target or a feature not yet built.
   run-time budget. Only the queue, credit and open-burst invariants of each
   side are proved unbounded. Their concurrent twins in the bound checkers
   run in every Verilator test and check every burst length.
-- Synthesis: the `make synth-timing` figures above were taken before the
-  sub-bank wait counters were narrowed and the unreachable write-completion
-  counter of the AXI4 slave was removed, and have not been taken again.
-- Layout: `ils_pmem` failed clock tree synthesis. The AXI4 write data fanned
-  out from the unit's ports to the eight program memory macros, and hold
-  repair ran out of buffers at -96.7 ps on the macro data inputs, whose
-  hold time is 50 ps. The host request is now registered inside `ils_pmem`
-  beside the macros, and the unit layout has not been run again since. `ils_bank_arb` ran out of machine memory in detailed routing
-  while other jobs ran, so it has no result. `issue axi_slave vrf sfu permute4`
-  have not finished a layout. Each unit run assumes 30 % of
-  the cycle outside the unit on every port, so paths between units are not
-  covered.
-- Gate-level run: `make test-gates` fails its reset check. The AXI4
-  outputs `s_axi_bresp bid rresp rid rlast` are unknown in reset and after
-  it, because they come from FIFO storage without reset, and the two
-  response ports stay unknown for 1,225 cycles of the test. The functional
-  part passes (all 384 result beats and every register read match). The
-  run took 1 h 14 min at a peak of 4.4 GB (synthesis 48 min, Icarus compile
-  23 min, simulation 4 min).
-- The top-level testbench drives a falling edge on the port reset, but a
+SYNTH_KNOWN- Layout: `ils_pmem` fails clock tree synthesis in three runs. Hold repair
+  on the data inputs of the eight program memory macros (hold time 50 ps)
+  runs out of buffers. The first run, with the host write data driven from
+  the unit's ports, stopped at -96.7 ps. With the host request registered
+  beside the macros it stopped at -143.8 ps, and with the macro clock wires
+  also buffered every 60 um at -133.4 ps. The macro clock tree arrives
+  about 200 ps after the register clock tree, which the flow's latency
+  balancing does not close.
+- Layout: `ils_issue` and `ils_permute` (four lanes) have no result. In two
+  runs each, detailed routing grew past 6 GB (issue) and 8 GB (permute) and
+  was killed for memory on this 23 GB machine while other jobs ran.
+LAYOUT_MORE- Layout: each unit run assumes 30 % of the cycle outside the unit on every
+  port, so paths between units are not covered by layout.
+GATE_KNOWN- The top-level testbench drives a falling edge on the port reset, but a
   reset synchronizer flop that starts at zero in simulation gives the units
   behind it no falling edge, so they reset only at the first clock edge.
   The AXI4 slave checkers therefore skip the first clock of their reset
