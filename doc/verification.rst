@@ -1200,6 +1200,12 @@ which are checked in every cycle, were unknown in 1,225 cycles of the test.
    ``s_axi_rlast``                       unknown               unknown
    ===================================== ===================== ======================
 
+This run used the RTL before three later changes: the program memory took
+over the host request register from the AXI4 slave, the AXI4 readies were
+raised in the first cycle after reset, and the slave now drives the five
+ports above to zero while no response is offered. The run has not been
+repeated on the current RTL.
+
 Most flops hold data memory, which takes 65,536 bits in the small build.
 ``make test-gates`` prints the wall time and peak memory of each step and
 the verdict. The target is not part of CI.

@@ -223,7 +223,14 @@ SYNTH_KNOWN- Layout: `ils_pmem` fails clock tree synthesis in three runs. Hold r
   was killed for memory on this 23 GB machine while other jobs ran.
 LAYOUT_MORE- Layout: each unit run assumes 30 % of the cycle outside the unit on every
   port, so paths between units are not covered by layout.
-GATE_KNOWN- The top-level testbench drives a falling edge on the port reset, but a
+- Gate-level run: `make test-gates` on the RTL before the last AXI4 slave
+  and program memory changes passed its functional part (all 384 result
+  beats and every register read) and failed its reset check. The AXI4
+  outputs `s_axi_bresp bid rresp rid rlast` came from queue storage without
+  reset and were unknown in reset and after it. The slave now drives them
+  to zero while no response is offered, but the gate-level run has not been
+  repeated on the current RTL. The run took 1 h 14 min at a peak of 4.4 GB.
+- The top-level testbench drives a falling edge on the port reset, but a
   reset synchronizer flop that starts at zero in simulation gives the units
   behind it no falling edge, so they reset only at the first clock edge.
   The AXI4 slave checkers therefore skip the first clock of their reset
