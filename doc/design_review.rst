@@ -101,7 +101,7 @@ same way.
      - The permute unit and the lane load-store datapath were missing from the layout list.
      - low
      - Both are added to the layout list of the physical plan.
-     - ``make pnr`` (``ils_debug``, ``ils_acc``, ``ils_lsu``, ``ils_dmem``, ``ils_fma``, ``ils_fetch`` and ``ils_csr`` laid out so far, ``ils_pmem`` failing hold repair, the permute unit and the rest not yet)
+     - ``make pnr`` (``ils_debug``, ``ils_acc``, ``ils_lsu``, ``ils_dmem``, ``ils_bank_arb`` at four lanes, ``ils_fma``, ``ils_fetch`` and ``ils_csr`` clean, ``ils_pmem`` failing hold repair, the permute unit and ``ils_issue`` without a result, see the README)
    * - 17
      - The issue decision loaded about 1,500 distribution flops, and a register-count loop setup compared a scalar register for zero in the issue cycle, leaving +1.9 ps of slack before placement.
      - high
