@@ -100,7 +100,7 @@ the testbench host loads inputs and drains results through AXI4.
 | Cycles per inversion, small build, streaming kernel | 8.42 | 13 | `test-top-small` |
 | Compute-slot utilization, streaming kernel | 78.2 % (large), 83.1 % (small) | 70 % | `test-top-large`, `test-top-small` |
 | Read-channel utilization, streaming kernel | 55.0 % (large), 59.1 % (small) | reported | `test-top-large`, `test-top-small` |
-| Line and branch coverage of rtl/, unit and top-level tests of both builds | 100.00 % of lines (2,544 points), 100.00 % of branches (682 points), 585 of 591 test-plan bins (6 listed as known) | 90 % each | `coverage` |
+| Line and branch coverage of rtl/, unit and top-level tests of both builds | 100.00 % of lines (2,549 points), 100.00 % of branches (688 points), 608 of 614 test-plan bins (6 listed as known) | 90 % each | `coverage` |
 | Issue interlock: no bundle issues with a source in flight, writes to one register land in order | proved, unbounded (abc pdr) | proved | `formal-issue` |
 | AXI4 beat waiting at most 16 cycles for its sub-bank | proved, unbounded (abc pdr) | proved | `formal-axi-arb_grant` |
 | AXI4 slave write beats written once before BRESP | bounded proof, 11 cycles from reset | proved | `formal-axi-slave_write` |
@@ -165,9 +165,9 @@ the last run of each unit.
 | `ils_fetch` | large build | clean | `pnr UNIT=fetch` |
 | `ils_csr` | large build | clean | `pnr UNIT=csr` |
 | `ils_issue` | large build | no result, detailed routing killed for memory | `pnr UNIT=issue` |
-| `ils_axi_slave` | large build | AXI_SLAVE_RESULT | `pnr UNIT=axi_slave` |
-| `ils_vrf` | large build | VRF_RESULT | `pnr UNIT=vrf` |
-| `ils_sfu` | large build | SFU_RESULT | `pnr UNIT=sfu` |
+| `ils_axi_slave` | large build | run not finished | `pnr UNIT=axi_slave` |
+| `ils_vrf` | large build | run not finished | `pnr UNIT=vrf` |
+| `ils_sfu` | large build | run not finished | `pnr UNIT=sfu` |
 | `ils_permute` | four lanes | no result, detailed routing killed for memory | `pnr UNIT=permute4` |
 | `ils_fma` | binary32 | clean | `pnr UNIT=fma` |
 
@@ -193,13 +193,18 @@ minimum input delay meets the 25 ps output hold requirement exactly.
 ## Known issues
 
 Each line is a failing test, a missed target or a feature not yet built.
+Release 1.0 is not declared, because not every layout run below is clean
+and the gate-level run has not passed on the current RTL.
 
 - CI time: the aim is half an hour. The last CI run of the landed tree
-  took 3,766 s. A check of `.ci/run` on a clean clone of this tree (before
-  its last AXI4 slave change, and with lint at four jobs and model builds at
-  three) took CI_LOCAL_TIME on this eight-core machine while layout runs and
-  synthesis shared it. The top-level coverage builds and the planted-fault
-  builds take most of it.
+  took 3,766 s. A check of `.ci/run` on a clean clone of this tree, before
+  its last AXI4 slave change and with lint at four jobs and model builds at
+  three, passed lint and elab (649 s), `test COVERAGE=1` (2,177 s, every
+  target), coverage (8 s) and formal (558 s) on this eight-core machine
+  while layout runs and synthesis shared it. The planted-fault step had run
+  28 of its 44 rows in 52 minutes, every one killed, proved equivalent or
+  waived, when the tree was landed. The top-level coverage builds and the
+  planted-fault builds take most of the time.
 - Planted faults: the waivers of m02 and m06 rest on argument, because
   their eqy proofs did not close, and they are the two waivers the table
   allows.
@@ -210,7 +215,14 @@ Each line is a failing test, a missed target or a feature not yet built.
   run-time budget. Only the queue, credit and open-burst invariants of each
   side are proved unbounded. Their concurrent twins in the bound checkers
   run in every Verilator test and check every burst length.
-SYNTH_KNOWN- Layout: `ils_pmem` fails clock tree synthesis in three runs. Hold repair
+- Synthesis: the `make synth-timing` figures above are from the RTL of the
+  previous landing. A run on this tree before its last AXI4 slave change
+  had a worst setup slack of -637.1 ps in the slave, because the
+  synchronized reset, whose net is unbuffered before placement, entered the
+  read data queue logic through the queue readies. The last change moved
+  the reset to the three host readies. The run on the current RTL had not
+  finished when this tree was landed.
+- Layout: `ils_pmem` fails clock tree synthesis in three runs. Hold repair
   on the data inputs of the eight program memory macros (hold time 50 ps)
   runs out of buffers. The first run, with the host write data driven from
   the unit's ports, stopped at -96.7 ps. With the host request registered
@@ -221,7 +233,11 @@ SYNTH_KNOWN- Layout: `ils_pmem` fails clock tree synthesis in three runs. Hold r
 - Layout: `ils_issue` and `ils_permute` (four lanes) have no result. In two
   runs each, detailed routing grew past 6 GB (issue) and 8 GB (permute) and
   was killed for memory on this 23 GB machine while other jobs ran.
-LAYOUT_MORE- Layout: each unit run assumes 30 % of the cycle outside the unit on every
+- Layout: `ils_axi_slave`, `ils_vrf` and `ils_sfu` have no result. Their
+  earlier runs were stopped before routing finished, and their last runs,
+  held back while other jobs used the memory, had not finished routing
+  when this tree was landed.
+- Layout: each unit run assumes 30 % of the cycle outside the unit on every
   port, so paths between units are not covered by layout.
 - Gate-level run: `make test-gates` on the RTL before the last AXI4 slave
   and program memory changes passed its functional part (all 384 result
