@@ -167,7 +167,7 @@ the last run of each unit.
 | `ils_issue` | large build | no result, detailed routing killed for memory | `pnr UNIT=issue` |
 | `ils_axi_slave` | large build | run not finished | `pnr UNIT=axi_slave` |
 | `ils_vrf` | large build | run not finished | `pnr UNIT=vrf` |
-| `ils_sfu` | large build | run not finished | `pnr UNIT=sfu` |
+| `ils_sfu` | large build | no result, detailed routing killed for memory | `pnr UNIT=sfu` |
 | `ils_permute` | four lanes | no result, detailed routing killed for memory | `pnr UNIT=permute4` |
 | `ils_fma` | binary32 | clean | `pnr UNIT=fma` |
 
@@ -230,10 +230,11 @@ and the gate-level run has not passed on the current RTL.
   also buffered every 60 um at -133.4 ps. The macro clock tree arrives
   about 200 ps after the register clock tree, which the flow's latency
   balancing does not close.
-- Layout: `ils_issue` and `ils_permute` (four lanes) have no result. In two
-  runs each, detailed routing grew past 6 GB (issue) and 8 GB (permute) and
-  was killed for memory on this 23 GB machine while other jobs ran.
-- Layout: `ils_axi_slave`, `ils_vrf` and `ils_sfu` have no result. Their
+- Layout: `ils_issue`, `ils_permute` (four lanes) and `ils_sfu` have no
+  result. In two runs each, detailed routing grew past 6 GB (issue) and
+  8 GB (permute and sfu) and was stopped for memory on this 23 GB machine
+  while other jobs ran.
+- Layout: `ils_axi_slave` and `ils_vrf` have no result. Their
   earlier runs were stopped before routing finished, and their last runs,
   held back while other jobs used the memory, had not finished routing
   when this tree was landed.
