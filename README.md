@@ -165,7 +165,7 @@ the last run of each unit.
 | `ils_fetch` | large build | clean | `pnr UNIT=fetch` |
 | `ils_csr` | large build | clean | `pnr UNIT=csr` |
 | `ils_issue` | large build | no result, detailed routing killed for memory | `pnr UNIT=issue` |
-| `ils_axi_slave` | large build | run not finished | `pnr UNIT=axi_slave` |
+| `ils_axi_slave` | large build | no result, detailed routing stopped for memory | `pnr UNIT=axi_slave` |
 | `ils_vrf` | large build | run not finished | `pnr UNIT=vrf` |
 | `ils_sfu` | large build | no result, detailed routing killed for memory | `pnr UNIT=sfu` |
 | `ils_permute` | four lanes | no result, detailed routing killed for memory | `pnr UNIT=permute4` |
@@ -230,14 +230,13 @@ and the gate-level run has not passed on the current RTL.
   also buffered every 60 um at -133.4 ps. The macro clock tree arrives
   about 200 ps after the register clock tree, which the flow's latency
   balancing does not close.
-- Layout: `ils_issue`, `ils_permute` (four lanes) and `ils_sfu` have no
-  result. In two runs each, detailed routing grew past 6 GB (issue) and
-  8 GB (permute and sfu) and was stopped for memory on this 23 GB machine
-  while other jobs ran.
-- Layout: `ils_axi_slave` and `ils_vrf` have no result. Their
-  earlier runs were stopped before routing finished, and their last runs,
-  held back while other jobs used the memory, had not finished routing
-  when this tree was landed.
+- Layout: `ils_issue`, `ils_permute` (four lanes), `ils_sfu` and
+  `ils_axi_slave` have no result. In their last runs detailed routing grew
+  past 6 GB (issue), 8 GB (permute and sfu) and 10 GB (axi_slave) and was
+  stopped for memory on this 23 GB machine while other jobs ran.
+- Layout: `ils_vrf` has no result. Its earlier run was stopped before
+  routing, and its last run, held back while other jobs used the memory,
+  had not reached routing when this tree was landed.
 - Layout: each unit run assumes 30 % of the cycle outside the unit on every
   port, so paths between units are not covered by layout.
 - Gate-level run: `make test-gates` on the RTL before the last AXI4 slave
