@@ -106,7 +106,7 @@ same way.
      - The issue decision loaded about 1,500 distribution flops, and a register-count loop setup compared a scalar register for zero in the issue cycle, leaving +1.9 ps of slack before placement.
      - high
      - The distribution payload loads whenever a bundle is at the head, and each scalar register keeps a zero-count flag written with the register.
-     - ``test-issue``, ``test-fetch``, ``test-top-small`` register_count, zero_inner. ``make synth-timing`` gives +262.7 ps in the issue stage before placement.
+     - ``test-issue``, ``test-fetch``, ``test-top-small`` register_count, zero_inner. ``make synth-timing`` gives +188.1 ps in the issue stage before placement.
    * - 18
      - The model applied a post when its bundle issued and the core five cycles later, so a wait just after a post saw different values near saturation.
      - medium

@@ -120,29 +120,26 @@ figures above assume a host that keeps up.
 `make synth-timing` synthesizes the large build with the flow, keeping the
 lane hierarchy with one lane module shared by the 16 lane instances, and
 times the netlist at the slow corner before placement against the 2.5 ns
-clock. The whole core has 3,741,029 cells and meets the clock, with a worst
-setup slack of +262.7 ps and no negative slack. The run took 70 minutes of
-synthesis and 9 minutes of timing. It was made on the RTL before the
-sub-bank wait counters were narrowed to four bits and the unreachable
-write-completion counter of the AXI4 slave was removed, which both shrink
-logic off the worst paths. The table below gives the cells of each unit
-(the lane units for one lane, so the core holds 16 of each) and its worst
-path.
+clock. The whole core has 3,773,269 cells and meets the clock, with a worst
+setup slack of +188.1 ps and no negative slack. The run took 55 minutes of
+synthesis and 8.5 minutes of timing. The table below gives the cells of
+each unit (the lane units for one lane, so the core holds 16 of each) and
+its worst path.
 
 | Unit | Cells | Worst setup slack | Logic levels | Worst path |
 |------|-------|-------------------|--------------|------------|
-| Complex MAC FMAs (24 per lane) | 138,324 | +509.9 ps | 38 | operand control to the FMA partial product |
-| Complex MAC control | 7,504 | +1,747.3 ps | 15 | slot 1 write-back to the MAC operand |
-| Special-function unit | 33,089 | +962.8 ps | 36 | slot 1 write-back to the Newton step |
-| Vector register file | 29,147 | +1,923.3 ps | 10 | write-back to the register array |
-| Load-store datapath and data memory | 3,782 | +1,804.2 ps | 16 | write-back to the load-store address stage |
+| Complex MAC FMAs (24 per lane) | 139,590 | +518.3 ps | 39 | operand control to the FMA partial product |
+| Complex MAC control | 7,504 | +1,786.7 ps | 12 | slot 1 write-back to the MAC operand |
+| Special-function unit | 32,950 | +956.1 ps | 37 | slot 1 write-back to the Newton step |
+| Vector register file | 29,940 | +1,929.4 ps | 10 | write-back to the register array |
+| Load-store datapath and data memory | 3,782 | +1,838.8 ps | 14 | write-back to the load-store address stage |
 | Lane glue | 7,255 | +2,078.1 ps | 7 | compute valid to the slot 1 write-back |
-| Decode and issue | 28,768 | +262.7 ps | 46 | head bundle through the zero-count flag into the address registers |
-| Fetch and program memory | 10,225 | +1,068.5 ps | 28 | program memory output to the fetch program counter |
+| Decode and issue | 29,736 | +188.1 ps | 48 | head bundle through the zero-count flag into the address registers |
+| Fetch and program memory | 11,918 | +1,051.1 ps | 30 | program memory bank select to the fetch program counter |
 | Permute and reduction | 152,248 | +1,383.1 ps | 23 | adder tree alignment to the sum stage |
-| AXI4 slave | 29,175 | +1,321.7 ps | 28 | read beat builder to the write address queue |
-| Sub-bank arbiter | 4,878 | +1,837.6 ps | 13 | write beat sub-bank to the lane write mask |
-| Register block | 9,889 | +419.8 ps | 44 | issue valid to the semaphore update |
+| AXI4 slave | 28,057 | +1,278.9 ps | 29 | read beat builder to the write address queue |
+| Sub-bank arbiter | 4,855 | +1,840.7 ps | 14 | write beat sub-bank to the lane write mask |
+| Register block | 9,889 | +532.6 ps | 41 | issue valid to the semaphore update |
 | Top level | 230 | +2,370.8 ps | 1 | reset synchronizer |
 
 ### Layout
@@ -215,13 +212,6 @@ and the gate-level run has not passed on the current RTL.
   run-time budget. Only the queue, credit and open-burst invariants of each
   side are proved unbounded. Their concurrent twins in the bound checkers
   run in every Verilator test and check every burst length.
-- Synthesis: the `make synth-timing` figures above are from the RTL of the
-  previous landing. A run on this tree before its last AXI4 slave change
-  had a worst setup slack of -637.1 ps in the slave, because the
-  synchronized reset, whose net is unbuffered before placement, entered the
-  read data queue logic through the queue readies. The last change moved
-  the reset to the three host readies. The run on the current RTL had not
-  finished when this tree was landed.
 - Layout: `ils_pmem` fails clock tree synthesis in three runs. Hold repair
   on the data inputs of the eight program memory macros (hold time 50 ps)
   runs out of buffers. The first run, with the host write data driven from
