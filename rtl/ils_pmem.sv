@@ -116,6 +116,35 @@ module ils_pmem
     assign bank_we[bank] = host_en && host_we_q;
     assign bank_addr[bank] = host_req_q ? host_request_q.row : fetch_row_f1;
 
+    // Macro inputs launch on the falling edge from flops beside the macro.
+    // The macro clock pins sit up to about 200 ps later on the clock tree
+    // than the flops, which a rising-edge launch cannot hold against. Half a
+    // cycle of launch time meets hold by construction and leaves half a cycle
+    // of setup to the macro pins.
+    logic                     macro_en_fall_q;
+    logic                     macro_we_fall_q;
+    logic    [PMEM_ROW_W-1:0] macro_addr_fall_q;
+    bundle_t                  macro_wdata_fall_q;
+
+    always_ff @(negedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        macro_en_fall_q <= 1'b0;
+        macro_we_fall_q <= 1'b0;
+      end else begin
+        macro_en_fall_q <= bank_en[bank];
+        macro_we_fall_q <= bank_we[bank];
+      end
+    end
+
+    always_ff @(negedge clk) begin
+      if (bank_en[bank]) begin
+        macro_addr_fall_q <= bank_addr[bank];
+      end
+      if (bank_we[bank]) begin
+        macro_wdata_fall_q <= host_wdata_q[SLOT*BUNDLE_W+:BUNDLE_W];
+      end
+    end
+
     ils_ram_sp #(
       .DEPTH    (PMEM_ROWS),
       .WIDTH    (BUNDLE_W),
@@ -123,10 +152,10 @@ module ils_pmem
     ) u_bank (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (bank_en[bank]),
-      .we   (bank_we[bank]),
-      .addr (bank_addr[bank]),
-      .wdata(host_wdata_q[SLOT*BUNDLE_W+:BUNDLE_W]),
+      .en   (macro_en_fall_q),
+      .we   (macro_we_fall_q),
+      .addr (macro_addr_fall_q),
+      .wdata(macro_wdata_fall_q),
       .rdata(bank_rdata[bank])
     );
   end

@@ -14,52 +14,56 @@ UNIT ?=
 
 LARGE_PARAMS := LANES 16 DMEM_WORDS 1024 AXI_DATA_W 512 DMEM_MACRO 1
 
-UNIT_TOP_              := ils_vdsp
-UNIT_TOP_bank_arb      := ils_bank_arb
-UNIT_TOP_bank_arb4     := ils_bank_arb
-UNIT_TOP_sfu           := ils_sfu
-UNIT_TOP_cmac          := ils_cmac
-UNIT_TOP_fma           := ils_fma
-UNIT_TOP_vrf           := ils_vrf
-UNIT_TOP_acc           := ils_acc
-UNIT_TOP_fetch         := ils_fetch
-UNIT_TOP_pmem          := ils_pmem
-UNIT_TOP_issue         := ils_issue
-UNIT_TOP_axi_slave     := ils_axi_slave
-UNIT_TOP_csr           := ils_csr
-UNIT_TOP_debug         := ils_debug
-UNIT_TOP_permute       := ils_permute
-UNIT_TOP_permute4      := ils_permute
-UNIT_TOP_lsu           := ils_lsu
-UNIT_TOP_dmem          := ils_dmem
+UNIT_TOP_               := ils_vdsp
+UNIT_TOP_bank_arb       := ils_bank_arb
+UNIT_TOP_bank_arb4      := ils_bank_arb
+UNIT_TOP_sfu            := ils_sfu
+UNIT_TOP_cmac           := ils_cmac
+UNIT_TOP_fma            := ils_fma
+UNIT_TOP_cmac_elem32    := ils_cmac_elem
+UNIT_TOP_cmac_elem16    := ils_cmac_elem
+UNIT_TOP_vrf            := ils_vrf
+UNIT_TOP_acc            := ils_acc
+UNIT_TOP_fetch          := ils_fetch
+UNIT_TOP_pmem           := ils_pmem
+UNIT_TOP_issue          := ils_issue
+UNIT_TOP_axi_slave      := ils_axi_slave
+UNIT_TOP_csr            := ils_csr
+UNIT_TOP_debug          := ils_debug
+UNIT_TOP_permute        := ils_permute
+UNIT_TOP_permute4       := ils_permute
+UNIT_TOP_lsu            := ils_lsu
+UNIT_TOP_dmem           := ils_dmem
 
-UNIT_PARAMS_           := $(LARGE_PARAMS)
-UNIT_PARAMS_bank_arb   := LANES 16 DMEM_WORDS 1024
-UNIT_PARAMS_bank_arb4  := LANES 4 DMEM_WORDS 1024
-UNIT_PARAMS_fma        := FMT 0 PROD_DELAY 2
-UNIT_PARAMS_vrf        := READ_PORTS 5 WRITE_PORTS 3
-UNIT_PARAMS_pmem       := AXI_DATA_W 512
-UNIT_PARAMS_issue      := LANES 16
-UNIT_PARAMS_axi_slave  := LANES 16 DMEM_WORDS 1024 AXI_DATA_W 512
-UNIT_PARAMS_csr        := LANES 16 DMEM_WORDS 1024 AXI_DATA_W 512
-UNIT_PARAMS_permute    := LANES 16
-UNIT_PARAMS_permute4   := LANES 4
-UNIT_PARAMS_lsu        := DMEM_WORDS 1024
-UNIT_PARAMS_dmem       := DMEM_WORDS 1024 USE_MACRO 1
+UNIT_PARAMS_            := $(LARGE_PARAMS)
+UNIT_PARAMS_bank_arb    := LANES 16 DMEM_WORDS 1024
+UNIT_PARAMS_bank_arb4   := LANES 4 DMEM_WORDS 1024
+UNIT_PARAMS_fma         := FMT 0 PROD_DELAY 2
+UNIT_PARAMS_cmac_elem32 := FMT 0
+UNIT_PARAMS_cmac_elem16 := FMT 1
+UNIT_PARAMS_vrf         := READ_PORTS 5 WRITE_PORTS 3
+UNIT_PARAMS_pmem        := AXI_DATA_W 512
+UNIT_PARAMS_issue       := LANES 16
+UNIT_PARAMS_axi_slave   := LANES 16 DMEM_WORDS 1024 AXI_DATA_W 512
+UNIT_PARAMS_csr         := LANES 16 DMEM_WORDS 1024 AXI_DATA_W 512
+UNIT_PARAMS_permute     := LANES 16
+UNIT_PARAMS_permute4    := LANES 4
+UNIT_PARAMS_lsu         := DMEM_WORDS 1024
+UNIT_PARAMS_dmem        := DMEM_WORDS 1024 USE_MACRO 1
 
-UNIT_MACROS_           := fakeram7_256x32 fakeram_256x128
-UNIT_MACROS_pmem       := fakeram_256x128
-UNIT_MACROS_dmem       := fakeram7_256x32
+UNIT_MACROS_            := fakeram7_256x32 fakeram_256x128
+UNIT_MACROS_pmem        := fakeram_256x128
+UNIT_MACROS_dmem        := fakeram7_256x32
 
 # Blocks with macros start emptier, so the rows beside the macros stay usable.
 # Blocks with wide ports are sized by their pins, because the die edge must
 # hold every pin at two tracks apart on M4 and M5.
-UNIT_UTIL_             := 40
-UNIT_UTIL_bank_arb     := 5
-UNIT_UTIL_bank_arb4    := 20
-UNIT_UTIL_axi_slave    := 25
-UNIT_UTIL_pmem         := 30
-UNIT_UTIL_dmem         := 30
+UNIT_UTIL_              := 40
+UNIT_UTIL_bank_arb      := 5
+UNIT_UTIL_bank_arb4     := 20
+UNIT_UTIL_axi_slave     := 25
+UNIT_UTIL_pmem          := 30
+UNIT_UTIL_dmem          := 30
 
 ifeq ($(origin UNIT_TOP_$(UNIT)),undefined)
   $(error config.mk: unknown UNIT '$(UNIT)')

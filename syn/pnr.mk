@@ -12,9 +12,11 @@ PNR_CHECK  := $(abspath syn/pnr_check.py)
 # about 30,000 cells at four lanes already, so it is laid out at four lanes.
 # The sub-bank arbiter is laid out at four lanes too, because at 16 lanes its
 # ports size the die to twenty times its cells and detailed routing of that
-# die needs more than 7 GB.
+# die needs more than 7 GB. One complex multiply-accumulate element of each
+# format is laid out beside the FMA, so that the chained FMA pair and the
+# operand modifiers are placed and routed too.
 PNR_UNITS  ?= debug acc lsu dmem bank_arb4 pmem fetch csr issue axi_slave vrf \
-              sfu permute4 fma
+              sfu permute4 fma cmac_elem16 cmac_elem32
 
 pnr_dir     = $(PNR_BUILD)/$(1)
 pnr_nick    = ils_$(1)
