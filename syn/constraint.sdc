@@ -29,8 +29,10 @@ create_clock -name core_clock -period $clk_period [get_ports clk]
 # clock tree synthesis they see about the same insertion delay, which would
 # otherwise show as a hold violation on every input. Before the tree is
 # built the pin is ideal and the delays start at the clock edge.
+# Only rising-edge flops are taken, because a falling-edge flop's clock pin
+# would move every port delay by half a cycle.
 set reference_pins {}
-foreach pin [all_registers -edge_triggered -clock_pins] {
+foreach pin [all_registers -rise_clock core_clock -edge_triggered -clock_pins] {
   lappend reference_pins [get_full_name $pin]
 }
 if { [llength $reference_pins] == 0 } {
