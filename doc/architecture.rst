@@ -88,10 +88,16 @@ result register.
 The AXI4 slave presents a program memory beat in the cycle in which it grants
 it. ``ils_pmem`` takes the beat only while host access is on, registers it
 beside the program memory macros and applies it in the next cycle, ahead of
-any fetch read. Read data follows one cycle later. A beat presented while host
-access is off is ignored, so it writes nothing and reads zero. Run control
-keeps fetch reads out of every cycle in which host access is on and out of
-the cycle after it, so a registered beat never meets a fetch read.
+any fetch read. Read data follows one cycle later. The enable, write enable,
+row and write data of each macro are launched on the falling clock edge in the
+middle of the cycle in which a beat or fetch read is applied, and the macro
+samples them at the end of that cycle. The macro clock pins sit later on the
+clock tree than the flop clock pins, and the half cycle covers the macro hold
+time without hold buffers, but the bank decode of a fetch address must settle
+within 500 ps (half a cycle less the 30 % input budget). A beat presented
+while host access is off is ignored, so it writes nothing and reads zero. Run
+control keeps fetch reads out of every cycle in which host access is on and
+out of the cycle after it, so a registered beat never meets a fetch read.
 
 4 Physical plan
 ===============

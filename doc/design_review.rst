@@ -10,8 +10,8 @@ from the requirements and the architecture alone, by working concrete cases
 through it. Each finding below gives the failing case, its severity, the fix
 taken into the specification and the test or run that covers it. A test
 named here exists in the repository unless the entry says otherwise.
-Findings 17 to 20 came from a later review of the RTL and are handled the
-same way.
+Findings 17 to 20 came from a later review of the RTL and finding 21 from the
+layout of the program memory. They are handled the same way.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -122,3 +122,8 @@ same way.
      - medium
      - A write with any strobe other than all four bytes answers SLVERR and changes nothing.
      - ``test-fetch`` host strobes, ``test-top-small`` lite_strobes
+   * - 21
+     - In the ``ils_pmem`` layout the program memory macro clock pins sat about 200 ps later on the clock tree than the flops driving them, so an enable or row address launched at the rising edge fell inside the 50 ps macro hold window, and hold repair ran out of buffers in three runs.
+     - high
+     - The enable, write enable, row address and write data of every macro are launched from its own flops on the falling edge, which gives half a cycle of hold margin. The request is still formed in the cycle before the macro samples it, so the port timing is unchanged.
+     - ``test-fetch``, ``test-top-small`` pmem_strobes, pmem_running, reset_traffic, reset_burst, random programs, with assertions that every macro samples the request of the cycle that ends at its clock edge. ``make pnr UNIT=pmem`` for the macro hold, not yet run with the falling-edge launch.
