@@ -25,7 +25,8 @@ its outputs with an independent reference. The testbenches are listed below.
                                       memory of every build, and the load-store datapath against a cycle
                                       model
    ``test-fetch``    Fetch and host   Bundle-sequence model of fetch and loops at both AXI4 widths, and the
-                                      register block with run control at 4 and 16 lanes
+                                      register block with run control at 4 and 16 lanes, including the
+                                      meeting requests of 3.5
    ``test-issue``    Decode and issue Directed and random bundles at 2, 4 and 16 lanes
    ================= ================ =====================================================================
 
@@ -386,6 +387,70 @@ small build, and ``axi_long_incr`` also runs in the large build.
                          outstanding, and every burst is checked against the image of data
                          memory as in the random traffic
    ===================== =====================================================================
+
+3.5 Requests that meet
+----------------------
+
+For two of the meeting requests in section 13 of the Interface
+Specification, the ports of the core do not show whether the requests fell
+in one cycle, so the top-level tests accept the outcome of either order.
+These are a host ``SEM_ADD`` or ``SEM_SUB`` in the cycle in which the core
+updates the same semaphore, and HALT in the cycle in which an ``END``
+bundle issues. The bound checkers check the outcome of the meeting cycle
+itself in every unit and top-level run, as listed below.
+
+.. table:: Meeting assertions and cover properties
+
+   ======================== ======================== ==========================================================
+   Item                     Checker                  Rule
+   ======================== ======================== ==========================================================
+   ``a_sem_next``           ``ils_csr_checker``      Each semaphore holds the exact sum of its previous value,
+                                                     the host write and the ``SPOST`` and ``SWAIT`` updates
+                                                     applied in the previous cycle, saturated to 0 to 0xFFFF
+   ``a_sem_saturate_error`` ``ils_csr_checker``      A saturation of that sum sets the semaphore error bit
+   ``a_sem_error_cause``    ``ils_csr_checker``      The semaphore error bit is set only by a saturation
+   ``c_sem_meet``           ``ils_csr_checker``      Host and core update one semaphore in one cycle
+   ``c_sem_meet_above``     ``ils_csr_checker``      The same, with an exact sum above 0xFFFF
+   ``c_sem_meet_below``     ``ils_csr_checker``      The same, with an exact sum below zero
+   ``a_halt_end_done``      ``ils_csr_run_checker``  HALT in the cycle an ``END`` issues ends in DONE
+   ``a_halt_end_dropped``   ``ils_csr_run_checker``  After that HALT, HALTED is not reached before a new HALT,
+                                                     breakpoint or step stop, also across START
+   ``a_halt_end_restart``   ``ils_csr_run_checker``  The next START enables issue in its first cycle, unless
+                                                     a breakpoint matches
+   ``c_halt_meets_end``     ``ils_csr_run_checker``  HALT in the cycle an ``END`` issues
+   ``c_halt_end_restart``   ``ils_csr_run_checker``  START after such a HALT
+   ======================== ======================== ==========================================================
+
+The semaphore model of ``ils_csr_checker`` reads only the ports of the
+register block. A host write counts as applied in the cycle before BVALID
+rises, with the address, data and strobes that the checker copied at the
+last AW and W handshakes. Verilator records the cover properties in the
+coverage data, but ``make coverage`` checks only the covergroups of 3.2.
+
+The host testbench of ``test-fetch`` forces both meetings in the tests
+below. Its stand-in issue stage drives the core update in the cycle in
+which the register block applies the host write, and holds the ``END``
+bundle until the HALT pulse. Each test counts the meetings at the unit
+ports, with the cycle of a host write taken from the write enable of the
+register block, and fails when a case did not meet. The expected semaphore values
+and error bits are the exact sums of section 12 of the Interface
+Specification, written into the test case by case.
+
+.. table:: Meeting tests of the host testbench
+
+   ===================== ===================================================================
+   Test                  Content
+   ===================== ===================================================================
+   ``semaphore_meeting`` Nine cases on each semaphore, each a host write together with an
+                         ``SWAIT`` take, an ``SPOST`` or both. Two cases saturate above
+                         0xFFFF and two below zero, two end at exactly 0xFFFF and zero,
+                         in two a core update keeps a sum in range that the host write
+                         alone would saturate, and one has all three updates. A run must
+                         count 36 meetings, eight above 0xFFFF and eight below zero.
+   ``halt_meets_end``    Four runs in which HALT meets the ``END`` bundle, each after a
+                         random drain, then a run to DONE that must see no HALTED cycle.
+                         A run must count four meetings.
+   ===================== ===================================================================
 
 4 Formal proofs
 ===============

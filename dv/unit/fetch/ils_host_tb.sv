@@ -43,6 +43,7 @@ module ils_host_tb;
   localparam int unsigned CNT_WRITE_BEATS = 9;
 
   localparam int unsigned TIMEOUT = 2000;
+  localparam int unsigned HALT_END_ROUNDS = 4;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -343,6 +344,7 @@ module ils_host_tb;
   bit                 busy_hold;
   int unsigned        stall_percent;
   bit                 end_waits_for_halt;
+  bit                 issue_hold;
 
   // observed by the stand-in, the reference for the counters
   logic        [63:0] seen_count         [COUNTERS];
@@ -418,15 +420,20 @@ module ils_host_tb;
           issue_debug_fault       = 1'b1;
           issue_debug_fault_cause = queue_items[0].cause;
           issue_debug_fault_pc    = queue_items[0].pc;
-        end else if ((end_waits_for_halt && queue_items[0].kind == ITEM_END && !csr_debug_halt)
-                     || $urandom_range(
-            99, 0
-          ) < stall_percent) begin
-          issue_csr_stall = stall_e'($urandom_range(5, 2));
         end else begin
-          issue_debug_issued = 1'b1;
-          issue_debug_end    = queue_items[0].kind == ITEM_END;
-          issue_csr_cops     = queue_items[0].cops;
+          // An END held for a HALT issues exactly in the HALT cycle.
+          if (end_waits_for_halt && queue_items[0].kind == ITEM_END) begin
+            issue_hold = !csr_debug_halt;
+          end else begin
+            issue_hold = $urandom_range(99, 0) < stall_percent;
+          end
+          if (issue_hold) begin
+            issue_csr_stall = stall_e'($urandom_range(5, 2));
+          end else begin
+            issue_debug_issued = 1'b1;
+            issue_debug_end    = queue_items[0].kind == ITEM_END;
+            issue_csr_cops     = queue_items[0].cops;
+          end
         end
       end
 
@@ -472,6 +479,58 @@ module ils_host_tb;
         queue_items = program_items;
         stopped     = 1'b0;
         issued_pcs.delete();
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Meeting cycles
+  // ===========================================================================
+
+  // Counted at the unit ports, with the cycle of a host write taken from the
+  // write enable of the register block. The address and strobes come from
+  // the last AW and W handshakes, because the bench issues one write at a
+  // time.
+  logic        [11:0] meet_address;
+  logic        [ 3:0] meet_strobe;
+  int unsigned        sem_meets;
+  int unsigned        halt_end_meets;
+  int unsigned        halted_cycles;
+
+  function automatic bit host_updates(int unsigned sem);
+    return meet_strobe == 4'hF && (meet_address == REG_SEM + 12'(16 * sem + 4)
+                                || meet_address == REG_SEM + 12'(16 * sem + 8));
+  endfunction
+
+  function automatic bit core_updates(int unsigned sem);
+    return (issue_csr_sem_take.valid && 32'(issue_csr_sem_take.sem) == sem)
+        || (issue_csr_sem_post.valid && 32'(issue_csr_sem_post.sem) == sem);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meet_address   <= '0;
+      meet_strobe    <= '0;
+      sem_meets      <= 0;
+      halt_end_meets <= 0;
+      halted_cycles  <= 0;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) begin
+        meet_address <= s_axil_awaddr;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        meet_strobe <= s_axil_wstrb;
+      end
+      for (int unsigned sem = 0; sem < SEM_N; sem++) begin
+        if (u_csr.write_fire && host_updates(sem) && core_updates(sem)) begin
+          sem_meets <= sem_meets + 1;
+        end
+      end
+      if (csr_debug_halt && issue_debug_end && debug_issue_enable) begin
+        halt_end_meets <= halt_end_meets + 1;
+      end
+      if (debug_csr_state == RUN_HALTED) begin
+        halted_cycles <= halted_cycles + 1;
       end
     end
   end
@@ -857,17 +916,48 @@ module ils_host_tb;
     report("abort_and_ignored_commands");
   endtask
 
+  // Each round holds END at the head until the HALT pulse, so both fall in
+  // one cycle, with a random drain after it.
   task automatic test_halt_meets_end();
-    make_program(12, ITEM_END);
-    stall_percent      = 0;
-    end_waits_for_halt = 1'b1;
+    int unsigned meets;
+    int unsigned halted;
+    int unsigned length;
+    int unsigned waited;
+    meets  = halt_end_meets;
+    halted = halted_cycles;
+    for (int unsigned round = 0; round < HALT_END_ROUNDS; round++) begin
+      length = 12 + 7 * round;
+      make_program(length, ITEM_END);
+      stall_percent      = 20;
+      end_waits_for_halt = 1'b1;
+      start_program(16);
+      wait_state(RUN_RUNNING, "after START");
+      repeat (2) @(negedge clk);
+      waited = 0;
+      while (issued_pcs.size() < length - 1 && waited < TIMEOUT) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(issued_pcs.size() == length - 1, "bundles before END not issued");
+      repeat ($urandom_range(4, 0)) @(negedge clk);
+      write_ok(REG_CONTROL, CMD_HALT);
+      wait_state(RUN_DONE, "HALT in the cycle END issues");
+      end_waits_for_halt = 1'b0;
+      check(halt_end_meets == meets + round + 1, $sformatf(
+            "round %0d: HALT and END not in one cycle", round));
+      check(issued_pcs.size() == length, "END did not issue with the HALT");
+      expect_status(RUN_DONE);
+      clear_irq();
+    end
+
+    // The dropped HALT must not stop the next run.
+    make_program(30, ITEM_END);
     start_program(16);
-    wait_state(RUN_RUNNING, "after START");
-    repeat (30) @(negedge clk);
-    write_ok(REG_CONTROL, CMD_HALT);
-    wait_state(RUN_DONE, "HALT in the cycle END issues");
-    end_waits_for_halt = 1'b0;
-    check(issued_pcs.size() == 12, "END did not issue with the HALT");
+    wait_state(RUN_DONE, "run after a HALT that met END");
+    check(issued_pcs.size() == 30, "run after a HALT that met END lost bundles");
+    check(halted_cycles == halted, "HALTED reached after a HALT that met END");
+    check(halt_end_meets == meets + HALT_END_ROUNDS, $sformatf(
+          "%0d HALT and END meetings, %0d expected", halt_end_meets - meets, HALT_END_ROUNDS));
     clear_irq();
     report("halt_meets_end");
   endtask
@@ -1030,6 +1120,99 @@ module ils_host_tb;
       end
     end
     report("semaphores");
+  endtask
+
+  // Host and core updates of one semaphore in one cycle. Each result is the
+  // exact sum of all updates, worked out by hand and saturated once.
+  typedef struct packed {
+    int unsigned count;
+    bit          subtract;
+    int unsigned amount;
+    int          take;
+    int          post;
+    int unsigned result;
+    bit          error;
+  } sem_meet_t;
+
+  localparam int unsigned SEM_MEET_CASES = 9;
+
+  localparam sem_meet_t SEM_MEET[SEM_MEET_CASES] = '{
+    '{32'hFFF0, 1'b0, 32'h0010, -1, 5, 32'hFFFF, 1'b1},  // above, add and post
+    '{32'hFFFF, 1'b0, 32'hFFFF, 1, 255, 32'hFFFF, 1'b1},  // widest sum above
+    '{32'hFF00, 1'b0, 32'h00F0, -1, 15, 32'hFFFF, 1'b0},  // exactly 0xFFFF
+    '{32'hFFF0, 1'b0, 32'h0020, 48, -1, 32'hFFE0, 1'b0},  // take keeps the sum in range
+    '{100, 1'b1, 80, 30, -1, 0, 1'b1},  // below, subtract and take
+    '{200, 1'b1, 32'hFFFF, 200, 255, 0, 1'b1},  // widest sum below
+    '{50, 1'b1, 20, 30, -1, 0, 1'b0},  // exactly zero
+    '{10, 1'b1, 15, -1, 10, 5, 1'b0},  // post keeps the sum in range
+    '{1000, 1'b0, 500, 100, 200, 1600, 1'b0}  // add, take and post
+  };
+
+  task automatic set_semaphore(int unsigned sem, int unsigned value);
+    if (value > sem_model[sem]) begin
+      write_ok(REG_SEM + 12'(16 * sem + 4), value - sem_model[sem]);
+    end else if (value < sem_model[sem]) begin
+      write_ok(REG_SEM + 12'(16 * sem + 8), sem_model[sem] - value);
+    end
+    sem_model[sem] = value;
+    write_ok(REG_STATUS, 32'h100);
+    sem_error_model = 1'b0;
+    expect_read(REG_SEM + 12'(16 * sem), value, "SEM before the meeting");
+  endtask
+
+  task automatic test_semaphore_meeting();
+    logic        [31:0] data;
+    int unsigned        meets;
+    int unsigned        above;
+    int unsigned        below;
+    int unsigned        seen;
+    meets = sem_meets;
+    above = 0;
+    below = 0;
+    for (int unsigned sem = 0; sem < SEM_N; sem++) begin
+      for (int unsigned index = 0; index < SEM_MEET_CASES; index++) begin
+        sem_meet_t item;
+        item = SEM_MEET[index];
+        set_semaphore(sem, item.count);
+        seen     = sem_meets;
+        arm_sem  = sem;
+        arm_take = item.take;
+        arm_post = item.post;
+        write_ok(REG_SEM + 12'(16 * sem + (item.subtract ? 8 : 4)), item.amount);
+        check(sem_meets == seen + 1, $sformatf(
+              "semaphore %0d case %0d: host and core updates not in one cycle", sem, index));
+        sem_model[sem] = item.result;
+        for (int unsigned other = 0; other < SEM_N; other++) begin
+          check(csr_issue_sem_count[other] == 16'(sem_model[other]), $sformatf(
+                "semaphore %0d case %0d: semaphore %0d holds %0h, expected %0h",
+                sem,
+                index,
+                other,
+                csr_issue_sem_count[other],
+                sem_model[other]
+                ));
+        end
+        expect_read(REG_SEM + 12'(16 * sem), item.result, "SEM after the meeting");
+        read_ok(REG_STATUS, data);
+        check(data[8] == item.error, $sformatf(
+              "semaphore %0d case %0d: error bit %0d, expected %0d", sem, index, data[8], item.error
+              ));
+        if (item.error && sem_meets == seen + 1) begin
+          if (item.subtract) begin
+            below++;
+          end else begin
+            above++;
+          end
+        end
+        write_ok(REG_STATUS, 32'h100);
+      end
+    end
+    check(sem_meets == meets + SEM_N * SEM_MEET_CASES, $sformatf(
+          "%0d semaphore meetings, %0d expected", sem_meets - meets, SEM_N * SEM_MEET_CASES));
+    check(above == 2 * SEM_N && below == 2 * SEM_N, $sformatf(
+          "%0d meetings saturated above and %0d below, %0d each expected", above, below, 2 * SEM_N
+          ));
+    report("semaphore_meeting");
   endtask
 
   task automatic test_flags();
@@ -1203,6 +1386,7 @@ module ils_host_tb;
     test_counters();
     test_semaphore_extremes();
     test_semaphores();
+    test_semaphore_meeting();
     test_flags();
     test_irq_same_cycle();
     test_counter_carry();
