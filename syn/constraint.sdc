@@ -60,6 +60,14 @@ set_output_delay -max [expr {$clk_period * $io_max_ratio}] -clock core_clock \
 set_output_delay -min [expr {-$io_min_delay}] -clock core_clock \
   -reference_pin $reference_pin [all_outputs]
 
+# The program memory takes the fetch request into falling-edge flops and
+# assumes it arrives within 30 % of the cycle. Fetch must therefore deliver it
+# by then, which leaves 70 % of the cycle outside the unit on these ports.
+if { $design_name eq "ils_fetch" } {
+  set_output_delay -max [expr {$clk_period * (1.0 - $io_max_ratio)}] -clock core_clock \
+    -reference_pin $reference_pin [get_ports {fetch_pmem_req_f1 fetch_pmem_addr_f1*}]
+}
+
 # -----------------------------------------------------------------------------
 # Exceptions
 # -----------------------------------------------------------------------------
