@@ -13,6 +13,7 @@ module ils_axi_slave_rd_checker
   parameter  int unsigned R_DEPTH      = 5,
   parameter  int unsigned FLIGHT_DEPTH = 4,
   localparam int unsigned ROW_W        = $clog2(DMEM_WORDS / SUB_BANKS),
+  localparam int unsigned BUNDLES      = AXI_DATA_W / BUNDLE_W,
   localparam int unsigned FIFOS        = 3
 ) (
   input logic clk,
@@ -44,10 +45,13 @@ module ils_axi_slave_rd_checker
   input logic [LANES-1:0][VDATA_W-1:0] arb_slave_rd_data,
 
   // program memory, whose requests also carry writes
-  input logic debug_host_pmem_en,
-  input logic slave_pmem_req,
-  input logic slave_pmem_we,
-  input logic pmem_read_d,
+  input logic                  debug_host_pmem_en,
+  input logic                  slave_pmem_req,
+  input logic                  slave_pmem_we,
+  input logic [      PC_W-1:0] slave_pmem_addr,
+  input logic [   BUNDLES-1:0] slave_pmem_bundle_en,
+  input logic [AXI_DATA_W-1:0] pmem_slave_rdata,
+  input logic                  pmem_read_d,
 
   // queues: read address, read data, reads in flight
   input logic [FIFOS-1:0] fifo_in_valid,
@@ -89,6 +93,7 @@ module ils_axi_slave_rd_checker
   localparam int unsigned BEAT_LANES = AXI_DATA_W / VDATA_W;
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned WORD_BYTE_W = 3;
+  localparam int unsigned BUNDLE_LSB = $clog2(BUNDLE_W / 8);
   localparam int unsigned PAGE_W = 12;
   localparam logic [AXI_ADDR_W-1:0] DMEM_BYTES = AXI_ADDR_W'(LANES * DMEM_WORDS * VDATA_W / 8);
 
@@ -122,6 +127,11 @@ module ils_axi_slave_rd_checker
 
   function automatic logic [ROW_W-1:0] row_of(logic [AXI_ADDR_W-1:0] addr);
     return addr[WORD_BYTE_W+LANE_W+SUB_BANK_W+:ROW_W];
+  endfunction
+
+  // First program memory bundle of the beat
+  function automatic logic [PC_W-1:0] bundle_of(logic [AXI_ADDR_W-1:0] addr);
+    return addr[BUNDLE_LSB+:PC_W] & ~PC_W'(BUNDLES - 1);
   endfunction
 
   // No reserved type, no wider than the bus, WRAP aligned with 2, 4, 8 or 16
@@ -535,8 +545,9 @@ module ils_axi_slave_rd_checker
   // Read data
   // ===========================================================================
   // Read beats are checked twice in request order: when the slave takes a
-  // beat, against the sub-bank read it asks for, and when the beat is
-  // presented on R, against the data the sub-banks returned for it.
+  // beat, against the memory read it asks for, and when the beat is
+  // presented on R, against the data the memory returned for it. Program
+  // memory access is sampled for each beat when it is taken.
 
   localparam int unsigned TRACK_DEPTH = 8;
   localparam int unsigned TRACK_PTR_W = $clog2(TRACK_DEPTH);
@@ -546,6 +557,12 @@ module ils_axi_slave_rd_checker
   lane_data_t                     read_data_q       [TRACK_DEPTH];
   logic         [TRACK_PTR_W-1:0] read_data_head_q;
   int unsigned                    read_data_count_q;
+  logic         [ AXI_DATA_W-1:0] pmem_data_q       [TRACK_DEPTH];
+  logic         [TRACK_PTR_W-1:0] pmem_data_head_q;
+  int unsigned                    pmem_data_count_q;
+  logic         [TRACK_DEPTH-1:0] take_enabled_q;
+  logic         [TRACK_PTR_W-1:0] take_head_q;
+  int unsigned                    take_count_q;
   logic         [ORDER_PTR_W-1:0] rd_burst_q;
   logic         [            7:0] rd_beat_q;
 
@@ -556,16 +573,22 @@ module ils_axi_slave_rd_checker
   logic         [  BUS_BYTES-1:0] take_window;
   logic         [      LANES-1:0] take_lanes;
   logic                           take_place_ok;
+  logic         [    BUNDLES-1:0] take_bundle_en;
+  logic                           take_bundle_ok;
   logic                           dmem_read_take;
+  logic                           pmem_read_take;
+  logic                           r_enabled;
   order_entry_t                   r_burst;
   logic         [ AXI_ADDR_W-1:0] r_addr;
   region_e                        r_region;
   logic         [  BUS_BYTES-1:0] r_window;
   lane_data_t                     r_memory;
+  logic         [ AXI_DATA_W-1:0] r_pmem;
   logic                           r_data_ok;
 
   always_comb begin
     dmem_read_take = slave_arb_rd_valid && arb_slave_rd_ready;
+    pmem_read_take = slave_pmem_req && !slave_pmem_we;
 
     // beat the slave takes
     take_burst     = read_order_q[rd_burst_q];
@@ -580,6 +603,11 @@ module ils_axi_slave_rd_checker
     take_place_ok = (take_region == REGION_DMEM) && (slave_arb_rd_lanes == take_lanes)
                     && (slave_arb_rd_row == row_of(take_addr)) &&
       (slave_arb_rd_sub == sub_of(take_addr));
+    for (int bundle = 0; bundle < BUNDLES; bundle++) begin
+      take_bundle_en[bundle] = |take_window[BUNDLE_W/8*bundle+:BUNDLE_W/8];
+    end
+    take_bundle_ok = (take_region == REGION_PMEM) && (slave_pmem_addr == bundle_of(take_addr)) &&
+      (slave_pmem_bundle_en == take_bundle_en);
 
     // beat presented on R
     r_burst = read_order_q[read_head_q];
@@ -587,6 +615,8 @@ module ils_axi_slave_rd_checker
     r_region = region_of(r_addr);
     r_window = active_lanes(r_addr, r_burst.size);
     r_memory = read_data_q[read_data_head_q];
+    r_pmem = pmem_data_q[pmem_data_head_q];
+    r_enabled = take_enabled_q[take_head_q];
     r_data_ok = 1'b1;
     case (r_region)
       REGION_DMEM: begin
@@ -598,15 +628,31 @@ module ils_axi_slave_rd_checker
           end
         end
       end
-      REGION_DECERR: r_data_ok = (s_axi_rresp == RESP_DECERR) && (s_axi_rdata == '0);
-      default:       r_data_ok = 1'b1;
+      REGION_PMEM: begin
+        if (r_enabled) begin
+          r_data_ok = (s_axi_rresp == RESP_OKAY) && (pmem_data_count_q != 0);
+          for (int byte_lane = 0; byte_lane < BUS_BYTES; byte_lane++) begin
+            if (r_window[byte_lane]) begin
+              r_data_ok &= s_axi_rdata[8*byte_lane+:8] == r_pmem[8*byte_lane+:8];
+            end
+          end
+        end else begin
+          r_data_ok = (s_axi_rresp == RESP_SLVERR) && (s_axi_rdata == '0);
+        end
+      end
+      default: r_data_ok = (s_axi_rresp == RESP_DECERR) && (s_axi_rdata == '0);
     endcase
+    r_data_ok &= take_count_q != 0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_data_head_q  <= '0;
       read_data_count_q <= 0;
+      pmem_data_head_q  <= '0;
+      pmem_data_count_q <= 0;
+      take_head_q       <= '0;
+      take_count_q      <= 0;
       rd_burst_q        <= '0;
       rd_beat_q         <= '0;
     end else begin
@@ -624,12 +670,31 @@ module ils_axi_slave_rd_checker
       end
       read_data_count_q <= read_data_count_q + (arb_slave_rd_valid ? 1 : 0)
                            - ((r_take && (r_region == REGION_DMEM)) ? 1 : 0);
+
+      // program memory data and access state of each taken beat
+      if (pmem_read_d) begin
+        pmem_data_q[TRACK_PTR_W'(pmem_data_head_q+pmem_data_count_q)] <= pmem_slave_rdata;
+      end
+      if (r_take && (r_region == REGION_PMEM) && r_enabled) begin
+        pmem_data_head_q <= pmem_data_head_q + 1'b1;
+      end
+      pmem_data_count_q <= pmem_data_count_q + (pmem_read_d ? 1 : 0)
+                           - ((r_take && (r_region == REGION_PMEM) && r_enabled) ? 1 : 0);
+      if (rd_take) begin
+        take_enabled_q[TRACK_PTR_W'(take_head_q+take_count_q)] <= debug_host_pmem_en;
+      end
+      if (r_take) begin
+        take_head_q <= take_head_q + 1'b1;
+      end
+      take_count_q <= take_count_q + (rd_take ? 1 : 0) - (r_take ? 1 : 0);
     end
   end
 
   a_read_data_room :
-  assert property (@(posedge clk) disable iff (!rst_n) read_data_count_q <= TRACK_DEPTH)
-  else $error("more read data returned and not sent than the record holds");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (read_data_count_q <= TRACK_DEPTH) && (pmem_data_count_q <= TRACK_DEPTH)
+      && (take_count_q <= TRACK_DEPTH))
+  else $error("more read beats taken and not sent than the record holds");
 
   a_read_beat_source :
   assert property (@(posedge clk) disable iff (!rst_n) rd_take |-> take_known)
@@ -647,6 +712,20 @@ module ils_axi_slave_rd_checker
   a_read_beat_place :
   assert property (@(posedge clk) disable iff (!rst_n) dmem_read_take |-> take_place_ok)
   else $error("sub-bank read at the wrong place for beat %0d at 0x%08x", rd_beat_q, take_addr);
+
+  a_read_pmem_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) pmem_read_take |-> rd_take)
+  else $error("program memory read granted for a beat the slave did not take");
+
+  a_read_beat_pmem :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_take && (take_region == REGION_PMEM) && debug_host_pmem_en |-> pmem_read_take)
+  else $error("program memory read beat taken without a program memory read");
+
+  a_read_beat_bundle :
+  assert property (@(posedge clk) disable iff (!rst_n) pmem_read_take |-> take_bundle_ok)
+  else
+    $error("program memory read at the wrong bundle for beat %0d at 0x%08x", rd_beat_q, take_addr);
 
   a_read_beat_data :
   assert property (@(posedge clk) disable iff (!rst_n) s_axi_rvalid |-> r_data_ok)
@@ -685,6 +764,9 @@ bind ils_axi_slave ils_axi_slave_rd_checker #(
   .debug_host_pmem_en    (debug_host_pmem_en),
   .slave_pmem_req        (slave_pmem_req),
   .slave_pmem_we         (slave_pmem_we),
+  .slave_pmem_addr       (slave_pmem_addr),
+  .slave_pmem_bundle_en  (slave_pmem_bundle_en),
+  .pmem_slave_rdata      (pmem_slave_rdata),
   .pmem_read_d           (pmem_read_d),
   .fifo_in_valid         ({rd_take, rd_flight_pop, s_axi_arvalid}),
   .fifo_in_ready         ({rd_flight_ready, r_fifo_ready, s_axi_arready}),
