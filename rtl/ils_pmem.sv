@@ -93,10 +93,15 @@ module ils_pmem
   // Banks
   // ===========================================================================
 
+  logic                     macro_addr_load;
   logic    [PMEM_BANKS-1:0] bank_en;
   logic    [PMEM_BANKS-1:0] bank_we;
-  logic    [PMEM_ROW_W-1:0] bank_addr [PMEM_BANKS];
-  bundle_t                  bank_rdata[PMEM_BANKS];
+  logic    [PMEM_ROW_W-1:0] bank_addr       [PMEM_BANKS];
+  bundle_t                  bank_rdata      [PMEM_BANKS];
+
+  // Every row copy loads on any access, which keeps the bank decode off the
+  // half-cycle path from the fetch address to the row flops.
+  assign macro_addr_load = host_req_q || fetch_pmem_req_f1;
 
   for (genvar bank = 0; bank < PMEM_BANKS; bank++) begin : g_bank
     localparam int unsigned SLOT = bank % BEAT_BUNDLES;
@@ -137,7 +142,7 @@ module ils_pmem
     end
 
     always_ff @(negedge clk) begin
-      if (bank_en[bank]) begin
+      if (macro_addr_load) begin
         macro_addr_fall_q <= bank_addr[bank];
       end
       if (bank_we[bank]) begin
