@@ -113,7 +113,11 @@ UNIT_MACROS               = $(UNIT_MACROS_$(UNIT))
 export ADDITIONAL_LEFS    = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS    = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY    = fake.*
-export MACRO_PLACE_HALO   = 2 2
+# The program memory macros are placed wider apart, because a 2 um halo
+# once left a channel between two of them too narrow for the power grid.
+UNIT_HALO_              := 2 2
+UNIT_HALO_pmem          := 5 5
+export MACRO_PLACE_HALO   = $(or $(UNIT_HALO_$(UNIT)),$(UNIT_HALO_))
 
 # -----------------------------------------------------------------------------
 # Corners
