@@ -51,11 +51,14 @@ module ils_axi_slave_wr_checker
   input logic [FIFOS-1:0] fifo_out_ready,
 
   // beat builder and flight entries
-  input logic wr_burst_active,
-  input logic wr_beat_valid,
-  input logic wr_beat_last,
-  input logic wr_flight_head_last,
-  input logic wr_flight_head_dmem,
+  input logic                     wr_burst_active,
+  input logic                     wr_beat_valid,
+  input logic                     wr_beat_last,
+  input logic      [AXI_ID_W-1:0] wr_beat_id,
+  input axi_resp_e                wr_take_resp,
+  input logic                     wr_flight_head_last,
+  input logic                     wr_flight_head_dmem,
+  input logic                     debug_host_pmem_en,
 
   // response credits
   input logic [$clog2(B_DEPTH+1)-1:0] b_credit_q
@@ -82,6 +85,8 @@ module ils_axi_slave_wr_checker
   localparam int unsigned WORD_BYTE_W = 3;
   localparam int unsigned PAGE_W = 12;
   localparam int unsigned LEDGER_DEPTH = 8;
+  localparam int unsigned BUNDLES = AXI_DATA_W / BUNDLE_W;
+  localparam int unsigned BUNDLE_BYTES = BUNDLE_W / 8;
   localparam logic [AXI_ADDR_W-1:0] DMEM_BYTES = AXI_ADDR_W'(LANES * DMEM_WORDS * VDATA_W / 8);
 
   typedef enum logic [1:0] {
@@ -417,6 +422,12 @@ module ils_axi_slave_wr_checker
     started_q |-> (int'(b_credit_q) + open_bursts_q + fifo_count_q[FIFO_B]) == B_DEPTH)
   else $error("write response credit lost");
 
+  // A data memory beat leaves the flight queue two cycles after its take and
+  // any other beat one cycle after it reaches the head
+  a_write_flight_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_count_q[FIFO_WR_FLIGHT] <= 2)
+  else $error("%0d writes in flight", fifo_count_q[FIFO_WR_FLIGHT]);
+
   a_write_retire :
   assert property (@(posedge clk) disable iff (!rst_n)
     dmem_write_retire |-> (dones_q != 0) || arb_slave_wr_done)
@@ -500,6 +511,7 @@ module ils_axi_slave_wr_checker
   logic         [ORDER_DEPTH-1:0]      write_decerr_q;
   logic         [ORDER_DEPTH-1:0]      write_partial_q;
   logic         [ORDER_DEPTH-1:0]      write_dmem_only_q;
+  axi_resp_e    [ORDER_DEPTH-1:0]      write_resp_q;
   int unsigned                         write_mark_q        [ORDER_DEPTH];
   int unsigned                         done_total_q;
 
@@ -510,6 +522,8 @@ module ils_axi_slave_wr_checker
   region_e                             write_region;
   logic         [  BUS_BYTES-1:0]      write_strobe;
   logic                                write_partial;
+  logic                                bundle_partial;
+  axi_resp_e                           write_take_resp;
   logic         [      LANES-1:0][1:0] write_halves;
   logic                                write_expected;
   logic                                write_place_ok;
@@ -536,6 +550,20 @@ module ils_axi_slave_wr_checker
                        && !(&write_strobe[4*unit+:4]);
     end
     write_expected = write_halves != '0;
+
+    // response the beat takes with it, host access checked at the take
+    bundle_partial = 1'b0;
+    for (int bundle = 0; bundle < BUNDLES; bundle++) begin
+      bundle_partial |= (|write_strobe[BUNDLE_BYTES*bundle+:BUNDLE_BYTES])
+                        && !(&write_strobe[BUNDLE_BYTES*bundle+:BUNDLE_BYTES]);
+    end
+    case (write_region)
+      REGION_DMEM: write_take_resp = write_partial ? RESP_SLVERR : RESP_OKAY;
+      REGION_PMEM: begin
+        write_take_resp = (bundle_partial || !debug_host_pmem_en) ? RESP_SLVERR : RESP_OKAY;
+      end
+      default:     write_take_resp = RESP_DECERR;
+    endcase
 
     write_place_ok = (write_region == REGION_DMEM) && (slave_arb_wr_halves == write_halves)
                      && (slave_arb_wr_row == row_of(write_addr)) &&
@@ -592,6 +620,7 @@ module ils_axi_slave_wr_checker
         write_decerr_q[write_tail_q]    <= 1'b0;
         write_partial_q[write_tail_q]   <= 1'b0;
         write_dmem_only_q[write_tail_q] <= 1'b1;
+        write_resp_q[write_tail_q]      <= RESP_OKAY;
       end
       if (wr_take) begin
         if (write_last) begin
@@ -607,6 +636,9 @@ module ils_axi_slave_wr_checker
         if (write_region != REGION_DMEM) begin
           write_dmem_only_q[write_head.burst] <= 1'b0;
         end
+        write_resp_q[write_head.burst] <= resp_merge(
+          write_resp_q[write_head.burst], write_take_resp
+        );
       end
       done_total_q <= done_total_q + (arb_slave_wr_done ? 1 : 0);
     end
@@ -637,6 +669,19 @@ module ils_axi_slave_wr_checker
       write_head.beat,
       write_addr
     );
+
+  a_write_beat_id :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_take |-> wr_beat_id == write_burst.id)
+  else $error("write beat taken with id %0d of another burst", wr_beat_id);
+
+  a_write_beat_resp :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_take |-> wr_take_resp == write_take_resp)
+  else $error("write beat taken with response %0d, expected %0d", wr_take_resp, write_take_resp);
+
+  a_write_b_resp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axi_bvalid |-> s_axi_bresp == write_resp_q[write_head_q])
+  else $error("write response %0d is not the most severe of its beats", s_axi_bresp);
 
   a_write_b_after_beats :
   assert property (@(posedge clk) disable iff (!rst_n) s_axi_bvalid |-> write_b_ok)
@@ -681,7 +726,10 @@ bind ils_axi_slave ils_axi_slave_wr_checker #(
   .wr_burst_active    (u_wr_beat.burst_active),
   .wr_beat_valid      (wr_beat_valid),
   .wr_beat_last       (wr_beat_last),
+  .wr_beat_id         (wr_beat_id),
+  .wr_take_resp       (wr_flight_entry.resp),
   .wr_flight_head_last(wr_flight_head.last),
   .wr_flight_head_dmem(wr_flight_head.dmem),
+  .debug_host_pmem_en (debug_host_pmem_en),
   .b_credit_q         (b_credit_q)
 );
