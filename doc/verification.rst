@@ -1218,58 +1218,38 @@ fails when they differ from the committed files.
 
 Synthesis runs as one Yosys process, and the whole target should be started
 detached. The figures below are from one run of
-``make test-gates BUILD=<folder>`` on the machine while layout runs and
-other tests shared it at a load average of 17 to 26 on its eight cores.
+``make test-gates BUILD=<folder>`` on the current RTL, on the eight-core
+machine while two layout runs and other tests shared it.
 
 .. table:: Gate-level run of the small build
 
    ============================================ ====================
    Quantity                                     Value
    ============================================ ====================
-   Cells, without the program memory macros     1,063,370
-   Flop words (processes) among them            7,627
-   Flop bits                                    131,339
+   Cells, without the program memory macros     1,064,613
+   Flop words (processes) among them            7,677
    Netlist size                                 145 MB
-   Synthesis wall time                          47 min 42 s
-   Synthesis peak resident memory               4.1 GB
-   Icarus compile wall time                     22 min 54 s
-   Icarus compile peak resident memory          4.4 GB
-   Simulation wall time, 1,787 cycles           3 min 51 s
-   Simulation peak resident memory              1.2 GB
-   Whole target wall time                       1 h 14 min 28 s
+   Synthesis wall time                          13 min 36 s
+   Synthesis peak resident memory               4.2 GB
+   Icarus compile wall time                     8 min 54 s
+   Icarus compile peak resident memory          4.5 GB
+   Simulation wall time, 1,787 cycles           1 min 19 s
+   Simulation peak resident memory              1.3 GB
+   Whole target wall time                       about 24 min
    ============================================ ====================
 
-Icarus parsed and elaborated the netlist in less than 2 min 30 s. The rest
-of the compile is code generation, where every signal that a clocked
-process reads or writes is found by a linear search of the signals of its
-scope. The flat scope holds 1,353,644 wires after the split, and the flop
-processes name about 139,000 of them. A hierarchical netlist would keep
-each search within one instance and has not been tried.
+Icarus spends most of its compile time in code generation, where every
+signal that a clocked process reads or writes is found by a linear search of
+the signals of its scope. A hierarchical netlist would keep each search
+within one instance and has not been tried.
 
-The verdict of this run is FAIL. The functional part passed. Every register
-read matched, the done interrupt came 404 cycles after START and all 384
-result beats matched the expected image. The reset check failed, as listed
-below. The five ports are driven from the storage of the response and read
-data FIFOs of the AXI4 slave, which has no reset. The two response ports,
-which are checked in every cycle, were unknown in 1,225 cycles of the test.
-
-.. table:: Control ports unknown at reset
-
-   ===================================== ===================== ======================
-   Port                                  In reset (cycle 10)   After reset (cycle 14)
-   ===================================== ===================== ======================
-   ``s_axi_bresp``                       unknown               unknown
-   ``s_axi_bid``                         unknown               unknown
-   ``s_axi_rresp``                       unknown               unknown
-   ``s_axi_rid``                         unknown               unknown
-   ``s_axi_rlast``                       unknown               unknown
-   ===================================== ===================== ======================
-
-This run used the RTL before three later changes: the program memory took
-over the host request register from the AXI4 slave, the AXI4 readies were
-raised in the first cycle after reset, and the slave now drives the five
-ports above to zero while no response is offered. The run has not been
-repeated on the current RTL.
+The verdict of this run is PASS. Every register read matched, the done
+interrupt came 404 cycles after START and all 384 result beats matched the
+expected image. No control port was unknown in reset or in any cycle after
+it. An earlier run, before the AXI4 slave drove its response and read data
+ports to zero while no response is offered, failed the reset check on
+``s_axi_bresp``, ``s_axi_bid``, ``s_axi_rresp``, ``s_axi_rid`` and
+``s_axi_rlast``, which came from FIFO storage without reset.
 
 Most flops hold data memory, which takes 65,536 bits in the small build.
 ``make test-gates`` prints the wall time and peak memory of each step and
