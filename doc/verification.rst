@@ -462,36 +462,47 @@ unchanged and states its properties as immediate assertions over harness
 state, because ``read_slang`` accepts no SVA sequences.
 
 Every property of the grant bound proof is also a concurrent assertion in
-``ils_bank_arb_checker``, and every assertion of the slave proofs has a
+``ils_bank_arb_checker``. Every property of the slave proofs has a
 concurrent twin in the slave checkers (``ils_axi_slave_wr_checker`` and
-``ils_axi_slave_rd_checker``) or in ``ils_bank_arb_checker``, as listed in
-4.6. The checkers bind themselves to the design, so they run in the AXI4
-unit testbench (``make test-axi``) and in every top-level test.
+``ils_axi_slave_rd_checker``) or in ``ils_bank_arb_checker``, and 4.6 lists
+the twins and the helper invariants that have none. The checkers bind
+themselves to the design, so they run in the AXI4 unit testbench
+(``make test-axi``) and in every top-level test.
 
 A proof target fails when ``sby`` is missing, when a property fails, when the
-engine returns no decision, or when the status of the run cannot be read. A
-bounded proof prints its depth with its result. The proofs and their results
-are listed below. Run times are wall-clock times of one run of each target
-on a shared, loaded machine, with at most three proofs running at once.
+engine returns no decision, when the run reaches its time limit of 900 s, or
+when the status of the run cannot be read. Each target prints its engine, its
+bound and its run time with its result. The proofs and their results are
+listed below. Run times are wall-clock times of one run of
+``make formal-axi``, which runs the proofs one after another, on a shared
+eight-core machine with a load average of five to seven.
 
 .. table:: AXI4 proofs
 
    ================================== ============ ================= =================== ========
    Target                             Property     Engine            Depth               Time
    ================================== ============ ================= =================== ========
-   ``formal-axi-arb_grant``           Grant bound  abc pdr           unbounded           3 s
-   ``formal-axi-slave_write``         Write beats  abc bmc3          11 cycles (bounded) 150 s
-   ``formal-axi-slave_write_flow``    Write flow   smtbmc boolector  unbounded           5 s
+   ``formal-axi-arb_grant``           Grant bound  abc pdr           unbounded           < 1 s
+   ``formal-axi-slave_write``         Write beats  smtbmc bitwuzla   unbounded           100 s
                                                                      (1-induction)
-   ``formal-axi-slave_read``          Read order   abc bmc3          13 cycles (bounded) 84 s
-   ``formal-axi-slave_read_flow``     Read flow    smtbmc boolector  unbounded           22 s
+   ``formal-axi-slave_write_flow``    Write flow   smtbmc boolector  unbounded           < 1 s
+                                                                     (1-induction)
+   ``formal-axi-slave_read``          Read order   smtbmc bitwuzla   unbounded           6 s
+                                                                     (1-induction)
+   ``formal-axi-slave_read_flow``     Read flow    smtbmc boolector  unbounded           4 s
                                                                      (1-induction)
    ================================== ============ ================= =================== ========
 
-One further cycle of depth does not fit the budget. A run of the write proof
-at depth 12 was stopped after about 110 s with its eleventh frame unfinished,
-and its tenth frame had taken six times as long as the ninth.
-The read proof at depth 14 needed 587 s in abc alone.
+The write beat and read order proofs close by k-induction at depth 1 over their
+invariants, so no reset depth limits the bursts they cover. Their run time
+depends on the solver. Bitwuzla solved the owed-beat invariants of the write
+proof about ten times faster than yices. The read proof took 30 s with
+boolector, and yices and abc pdr gave no decision on it.
+
+The three slave harnesses share ``ils_slave_formal_bench.svh``, which is
+included in the body of each. It holds the slave, the arbiter, the burst
+arithmetic (region, legal burst, beat address, byte lanes, queue slots) and
+the assumptions of a legal master and core common to all slave proofs.
 
 4.1 Grant bound
 ---------------
@@ -535,64 +546,89 @@ lost to a read and write contest.
 4.2 Write beats
 ---------------
 
-Every write beat accepted on the W channel reaches the sub-bank write port
-exactly once, at the row, sub-bank and 32-bit halves that its address and
-strobes give, and before the BRESP of its burst is presented. Its BRESP
-carries the burst's AWID, DECERR outside the memory map, and SLVERR when a
-32-bit unit of the beat is only partly strobed. BVALID is held with a stable
-payload until BREADY, no response is sent before the address and the last
-data beat of its burst, and a beat offered to the arbiter is held unchanged
-until it is taken.
+Every write beat accepted on the W channel that strobes a whole 32-bit unit
+of data memory reaches the sub-bank write port exactly once, in the cycle
+after the slave takes it, at the row, sub-bank and 32-bit halves that its
+address and strobes give, and with its own data. Any other beat never reaches
+the port. The
+BRESP of its burst is presented only after the beat has left the writes in
+flight, and carries the burst's AWID. The response is DECERR exactly outside
+the memory map, so a mapped burst never answers DECERR. It is never milder
+than the beat's own response, which is SLVERR for a partly strobed 32-bit
+unit and for a program-memory beat taken while host access is off. The BRESP
+is the merge of exactly AWLEN+1 entries of the writes in flight. Because
+every beat can be the chosen one, the exact OKAY or SLVERR of section 11.2
+of the Interface Specification follows. BVALID is held with a stable payload
+until BREADY, no BRESP is sent without an open write address, and a beat
+offered to the arbiter is held unchanged until it is taken.
 
-The harness ``ils_slave_formal`` holds ``ils_axi_slave`` and
-``ils_bank_arb``, with a stand-in for data memory that returns, one cycle
-after each read, a word naming its lane, row and sub-bank. One write beat per
-run is tagged by a free choice at its W handshake. The tagged beat carries a
-distinct pattern in each 32-bit unit and every other beat carries zero, so a
-lost, repeated or misplaced beat shows up at the sub-bank port. A counter of
-finished write bursts that are still unanswered finds the BRESP of the tagged
-burst, because responses come in request order.
+The harness ``ils_slave_wr_formal`` follows one chosen write beat. Free
+inputs, sampled once, choose it in one of two ways. A beat that arrives after
+its address is chosen at the AW handshake by ``pick_burst``, with
+``pick_beat`` its index in the burst. A beat that arrives ahead of its
+address is chosen at the W handshake by ``pick_lead`` and joins whichever
+later address covers it. A counter of the beats owed on W (AWLEN+1 for each
+accepted address, less the W beats accepted) decides which case applies, so
+no ledger of bursts is needed and WLAST is free. Small counters hold the
+number of items ahead of the chosen beat in each stage (write data queue,
+head beat, writes in flight) and ahead of its burst (write address queue,
+burst sequencer, response queue). Only the chosen beat carries data, a
+distinct pattern in each 32-bit unit, so a lost, repeated or misplaced beat
+shows up at the sub-bank port.
+
+The assumptions of the slave proofs are listed below.
 
 .. table:: Slave assumptions
 
-   ==================================================== ===================================================================
-   Assumption                                           Reason
-   ==================================================== ===================================================================
-   Reset in the first cycle only                        Transactions outstanding at reset are lost (section 2.2)
-   VALID held until READY with a stable payload         AXI4 master rule
-   Bursts are legal: no reserved type, no wider than    AXI4 master rules. The proof covers every length, size and type
-   the bus, WRAP aligned with 2, 4, 8 or 16 beats,      the slave accepts (section 11.2)
+   ==================================================== ================ ==========================================================
+   Assumption                                           Proofs           Reason
+   ==================================================== ================ ==========================================================
+   Reset in the first cycle only                        all              Transactions outstanding at reset are lost (section 2.2)
+   Bursts are legal: no reserved type, no wider than    all              AXI4 master rules. The proofs cover every length, size
+   the bus, WRAP aligned with 2, 4, 8 or 16 beats,                       and type the slave accepts (section 11.2)
    FIXED up to 16 beats, INCR within 4 KiB
-   WLAST on beat AWLEN, with write data allowed ahead   AXI4 master rule. A ledger of open bursts ties each data burst to
-   of its address                                       its address in either order
-   Tagged strobes only on the beat's byte lanes         AXI4 master rule
-   Write data other than the tagged beat is zero        The slave is taken to pass write data through without acting on
-                                                        its value. This data independence is not proved here
-   Core claims as in the grant bound proof              Legal program
-   ==================================================== ===================================================================
+   Core claims as in the grant bound proof              all              Legal program
+   VALID held until READY with a stable payload         read, both flows AXI4 master rule. The write proof does without it, which
+                                                                         only widens the set of masters
+   Write data other than the chosen beat is zero        write            The slave is taken to pass write data through without
+                                                                         acting on its value. This data independence is argued,
+                                                                         not proved
+   Choice of read beat constant after reset             read             Stands in for ``anyconst``, which ``read_slang`` ignores
+   Chosen read burst has a beat ``pick_beat``           read             Only a beat that exists can be chosen
+   ==================================================== ================ ==========================================================
 
-RREADY, BREADY, the program-memory enable, the program-memory read data and
-all other AXI4 inputs are free.
+WLAST, RREADY, BREADY, the program-memory enable and all other AXI4 inputs
+are free in every slave proof. Memory read data is free in the write proof
+and in the flow proofs.
 
-The engine is abc bmc3 from reset, bounded at the depth in the table above.
-The first address and data handshake can take place in cycle 2, the first
-BVALID follows in cycle 8, and each further beat of the burst adds one cycle.
-Within 11 cycles a write burst of up to three beats therefore runs from its
-address to its BRESP. Longer bursts are covered only in their first beats,
-and a burst behind another only in part.
+The proof closes by one step of induction. Its invariants restate the write
+flow invariants below and add invariants that tie the counters of the chosen
+beat to the queues. The beats owed equal the beats that the active and
+queued bursts have still to build, less the beats in the write data queue,
+and at each stage the slave's copy of the chosen beat (address, id, halves,
+response, data) holds what the harness expects. A cover run to a depth of 14 cycles reached all seven
+covers: the chosen beat through each way of choosing it, a DECERR burst, a
+program-memory SLVERR, and a memory burst that answers SLVERR because of
+another beat. Each of three planted faults in a copy of the RTL made the
+proof fail: the strobe window removed, an arbiter write without a grant, and
+the response merge not reset at the last beat.
 
-abc pdr did not close the whole slave in 15 minutes, and no strengthening
-invariants tie the tagged write beat to the queues yet, so this proof stays
-bounded.
+The proof has these limits.
 
-The proof ``formal-axi-slave_write_flow`` runs the same harness without the
-tagged beat and holds for every reachable state. It shows that BVALID is held
-with a stable payload until BREADY, that no BRESP is sent without an open
-write address, and that a write beat offered to the arbiter is held until it
-is taken. The rule that a BRESP also waits for the last data beat of its
-burst is not part of it, because the ledger that ties write data to its
-address has no invariant yet. The proof closes by one step of induction over
-the invariants below.
+* Only the chosen beat carries data. The data independence of the slave is
+  argued, not proved.
+* Reset is applied in the first cycle only.
+* The owed-beat sums, the chain of ids and DECERR within a burst and the
+  stage invariants of the writes in flight have no concurrent twin.
+* Its run time depends on bitwuzla.
+
+The proof ``formal-axi-slave_write_flow`` runs the harness
+``ils_slave_formal`` with ``WRITE_FLOW`` defined. The harness holds the same
+slave and arbiter without a chosen beat. The proof holds for every reachable
+state and shows that BVALID is held with a stable payload until BREADY, that
+no BRESP is sent without an open write address, and that a write beat
+offered to the arbiter is held until it is taken. It closes by one step of
+induction over the invariants below.
 
 .. table:: Write flow invariants
 
@@ -618,32 +654,55 @@ The concurrent twins of these invariants are listed in 4.6.
 4.3 Read order
 --------------
 
-Read data returns in request order. Each beat of a read burst carries the
-burst's ARID, RLAST exactly on beat ARLEN, the data of its own address in the
-byte lanes that the beat carries, OKAY in data memory, and DECERR with zero
-data outside the memory map. RVALID is held with a stable payload until
-RREADY, no read data is sent without an open read, and a read beat offered to
-the arbiter is held unchanged until it is taken.
+Read data returns in request order. A chosen read beat appears on R exactly
+when every earlier burst and every earlier beat of its own burst has been
+returned. It carries the burst's ARID, RLAST only when it is the last beat,
+and no RLAST of its burst is sent before it. A data memory beat answers OKAY
+with the data of its own address in the byte lanes that the beat carries. A
+program memory beat answers OKAY and the data of its bundles when host
+access was on as the slave took the beat, and SLVERR with zero data when it
+was off. An unmapped beat answers DECERR with zero data. RVALID is held with
+a stable payload until RREADY, no read data is sent without an open read,
+and a read beat offered to the arbiter is held unchanged until it is taken.
 
-The harness and assumptions are those of 4.2. One read burst per run is
-tagged by a free choice at its AR handshake, and the number of read bursts
-accepted before it and not yet ended with RLAST is counted down to find its
-beats. Because RREADY is free and the stand-in memory returns data in a
-fixed cycle, a read beat offered without a place in the read buffer would
-lose data and fail the proof.
+The harness ``ils_slave_rd_formal`` follows one chosen beat. Two free inputs,
+held constant by assumption from the first cycle after reset, choose a burst
+by its count of AR handshakes since reset (``pick_burst``, 64 bits) and a
+beat within it (``pick_beat``). On R the harness counts the earlier bursts
+still open and the beats of the chosen burst already returned. Through the
+slave it keeps the stage of the chosen beat (read address queue, burst
+sequencer, head beat, reads in flight, read buffer, returned) and the number
+of entries ahead of it in that stage. The data memory stand-in returns, one
+cycle after each read, a word naming its lane, row and sub-bank. The program
+memory stand-in returns a pattern naming each bundle two cycles after the
+request. Because RREADY is free and the stand-ins return data in a fixed
+cycle, a read beat offered without a place in the read buffer would lose
+data and fail the proof.
 
-The engine is abc bmc3 from reset, bounded at the depth in the table above,
-for the reason given in 4.2. The first read handshake can take place in
-cycle 2, the first RVALID follows in cycle 8, and each further beat adds one
-cycle, so within 13 cycles a read burst of up to five beats is returned in
-full.
+The proof closes by one step of induction. Its invariants restate the read
+flow invariants below and add three of their own. The last beats ahead of
+the chosen beat count the earlier open bursts, the beats of its burst ahead
+of it plus those returned give its beat number, and at each stage the
+slave's copy of the chosen beat holds what the harness expects. A cover run
+to a depth of 24 cycles reached all ten covers: a data memory beat, program
+memory beats with host access on and off, an unmapped beat, WRAP and FIXED
+bursts, a third burst after reset and the deepest queue positions. Each of
+nine planted faults in a copy of the RTL made the proof fail.
 
-The proof ``formal-axi-slave_read_flow`` runs the same harness without the
-tagged burst and holds for every reachable state. It shows that RVALID is
-held with a stable payload until RREADY, that no read data is sent without
-an open read, and that a read beat offered to the arbiter is held until it
-is taken. It closes by one step of induction over the invariants below,
-which are stated over harness and slave state.
+The proof has these limits.
+
+* It is a safety proof, so a slave that hangs passes.
+* The stand-in memories return fixed read-only patterns.
+* Only bursts among the first 2^64 after reset can be chosen.
+* Only the two-lane build is proved.
+* The sequencer state and head beat invariants have no concurrent twin.
+
+The proof ``formal-axi-slave_read_flow`` runs the harness
+``ils_slave_formal`` with ``READ_FLOW`` defined and holds for every reachable
+state. It shows that RVALID is held with a stable payload until RREADY, that
+no read data is sent without an open read, and that a read beat offered to
+the arbiter is held until it is taken. It closes by one step of induction
+over the invariants below, which are stated over harness and slave state.
 
 .. table:: Read flow invariants
 
@@ -670,13 +729,6 @@ which are stated over harness and slave state.
 The concurrent twins of these invariants are listed in 4.6. The rule that
 program-memory and data-memory read data arrive for the head entry is a
 further concurrent assertion with no formal counterpart.
-
-The tagged burst was not proved unbounded. The harness was given, in a trial,
-a shadow burst and beat number for every read beat held in the slave, so
-that the tagged beats could be found in the queues without a scoreboard.
-One induction step of that harness gave no answer within 4 to 10 minutes
-with yices, bitwuzla or boolector, and abc pdr had not closed it after
-several minutes either. The trial harness is not kept.
 
 4.4 Planted faults in the AXI4 proofs
 -------------------------------------
@@ -708,7 +760,9 @@ failing assertion is named by a rerun with smtbmc.
    ========================== ============================================================ ======================================
 
 The grant bound row was not run again, because its harness and the package
-are unchanged.
+are unchanged. The write beats and read order rows were run against the
+earlier bounded harnesses with a tagged beat. The faults planted in the
+present harnesses are given in 4.2 and 4.3.
 
 4.5 Issue interlock
 -------------------
@@ -801,19 +855,19 @@ as before, but the proof and cover tasks were not run again.
 4.6 Concurrent twins of the slave proofs
 ----------------------------------------
 
-Each assertion of the slave harness ``ils_slave_formal`` is paired below
-with the concurrent assertion that checks the same rule in simulation. The
-harness states its rules over one tagged write beat or read burst and over
-its own counters. The checkers keep their own counters and a record of
-every open burst, every accepted write beat that the slave has not taken,
-and the data memory read data not yet sent, so each twin applies to every
-beat and burst of a test. Twins named with the arbiter are in
-``ils_bank_arb_checker``. The others are in ``ils_axi_slave_wr_checker``
-(write address, write data, write response and the sub-bank writes) or in
-``ils_axi_slave_rd_checker`` (read address, read data, the sub-bank reads
-and the program memory port). ``a_reset_quiet``, ``a_reset_idle``,
-``a_order_room`` and the queue twins appear in both, and each copy checks
-the signals and queues of its own side.
+Each assertion of the slave harnesses ``ils_slave_wr_formal``,
+``ils_slave_rd_formal`` and ``ils_slave_formal`` is paired below with the
+concurrent assertion that checks the same rule in simulation. The harnesses
+state their rules over one chosen write or read beat and over their own
+counters. The checkers keep their own counters and a record of every open
+burst, every accepted write beat that the slave has not taken, and the data
+memory read data not yet sent, so each twin applies to every beat and burst
+of a test. Twins named with the arbiter are in ``ils_bank_arb_checker``. The
+others are in ``ils_axi_slave_wr_checker`` (write address, write data, write
+response and the sub-bank writes) or in ``ils_axi_slave_rd_checker`` (read
+address, read data, the sub-bank reads and the program memory port).
+``a_reset_quiet``, ``a_reset_idle``, ``a_order_room`` and the queue twins
+appear in both, and each copy checks the signals and queues of its own side.
 
 .. table:: Slave proof assertions and their concurrent twins
 
@@ -821,46 +875,57 @@ the signals and queues of its own side.
    Formal assertion                               Proofs            Concurrent twin
    ============================================== ================= ==========================================
    Ready, valid and memory requests low in reset  all               ``a_reset_quiet``
-   Open write bursts within the harness counter   write, write flow ``a_order_room``
-   Open finished write-data bursts within the     write             ``a_order_room``
-   harness counter
-   Burst ledger does not overflow                 write             ``a_ledger_room``
+   Open write bursts within the harness counter   write flow        ``a_order_room``
    BVALID held with stable BID and BRESP          write, write flow ``a_b_hold``
-   No BVALID without an open write address and    write, write flow ``a_b_request``
-   a finished write-data burst
+   No BVALID without an open write address        write, write flow ``a_b_request``
    Offered write beat held until taken            write, write flow ``a_arb_write_hold``
-   Tagged beat written while its burst is open,   write             ``a_write_beat_source``,
-   once, with its address known                                     ``a_write_beat_granted``,
-                                                                    ``a_write_b_after_beats``
-   Tagged beat at its row, sub-bank and halves,   write             ``a_write_beat_place``,
+   Chosen beat written once, in the cycle after   write             ``a_write_beat_granted``,
+   the slave takes it                                               ``a_write_beat_once``, arbiter ``a_write_m``
+   Chosen beat at its row, sub-bank and halves,   write             ``a_write_beat_place``,
    with its own data                                                arbiter ``a_write_m``
-   Tagged beat written exactly once before the    write             ``a_write_beat_once``,
-   BRESP of its burst                                               ``a_write_b_after_beats``
-   BID of the tagged burst                        write             ``a_b_order``
-   BRESP of the tagged burst (DECERR, OKAY or     write             ``a_write_b_after_beats``
-   SLVERR, SLVERR when partly strobed)
-   Open read bursts within the harness counter    read, read flow   ``a_order_room``
+   Chosen beat taken with its burst's id and its  write             ``a_write_beat_id``,
+   own response                                                     ``a_write_beat_resp``
+   BRESP of the chosen burst after the beat has   write             ``a_b_order``,
+   left the writes in flight, with its BID                          ``a_write_b_after_beats``
+   BRESP of the chosen burst the merge of AWLEN+1 write             ``a_write_b_resp``,
+   entries, DECERR exactly when unmapped, never                     ``a_write_b_after_beats``
+   milder than the chosen beat's response
+   At most two writes in flight                   write             ``a_write_flight_depth``
+   Open read bursts within the harness counter    read flow         ``a_order_room``
    RVALID held with a stable payload              read, read flow   ``a_r_hold``
    No RVALID without an open read                 read, read flow   ``a_r_request``
    Offered read beat held until taken             read, read flow   ``a_arb_read_hold``
-   RID and RLAST of the tagged burst              read              ``a_r_order``
-   RRESP and data of the tagged burst's beats     read              ``a_read_beat_place``,
+   Chosen beat on R at its turn, with RID, RLAST  read              ``a_r_order``
+   only on its last beat and none of its burst
+   before it
+   RRESP and data of a chosen data memory beat    read              ``a_read_beat_place``,
                                                                     ``a_read_beat_data``,
                                                                     arbiter ``a_read_m``
-   No open bursts, sequencers idle and memory     read flow,        ``a_reset_idle``,
-   stages empty in the first cycle after reset    write flow        arbiter ``a_reset_idle``
-   Queue soundness                                read flow,        ``a_fifo_flags``, ``a_fifo_bound``
-                                                  write flow
-   Read buffer credit                             read flow         ``a_read_credit``
-   Response credit                                write flow        ``a_write_credit``
-   Flight order                                   read flow         ``a_read_flight_order``,
+   RRESP and data of a chosen program memory      read              ``a_read_pmem_granted``,
+   beat, host access on or off                                      ``a_read_beat_pmem``,
+                                                                    ``a_read_beat_bundle``,
+                                                                    ``a_read_beat_data``
+   DECERR and zero data of an unmapped beat       read              ``a_read_beat_data``
+   No open bursts, sequencers idle and memory     all               ``a_reset_idle``,
+   stages empty in the first cycle after reset                      arbiter ``a_reset_idle``
+   Queue soundness                                all               ``a_fifo_flags``, ``a_fifo_bound``
+   Read buffer credit                             read, read flow   ``a_read_credit``
+   Response credit                                write, write flow ``a_write_credit``
+   Flight order                                   read, read flow   ``a_read_flight_order``,
                                                                     arbiter ``a_read_stage``
-   Open tail                                      read flow,        ``a_read_open_tail``,
-                                                  write flow        ``a_write_open_tail``
-   Legal queued read bursts                       read flow         ``a_read_queue_legal``
-   Open read bursts                               read flow         ``a_read_open_bursts``
-   Open write bursts                              write flow        ``a_write_open_bursts``
+   Open tail                                      all               ``a_read_open_tail``,
+                                                                    ``a_write_open_tail``
+   Legal queued read bursts                       read, read flow   ``a_read_queue_legal``
+   Open read bursts                               read, read flow   ``a_read_open_bursts``
+   Open write bursts                              write, write flow ``a_write_open_bursts``
    ============================================== ================= ==========================================
+
+The helper invariants that place the chosen beat in the slave are stated
+over harness counters and have no twin. Of the invariants over the slave
+alone, the owed-beat sums, the chain of ids and DECERR within a write burst
+and the data and memory stage invariants of the writes in flight (write
+proof), and the sequencer state and head beat invariants (read proof), have
+no twin either.
 
 The twins differ from the formal assertions in the following ways.
 
@@ -868,16 +933,14 @@ The twins differ from the formal assertions in the following ways.
   address by burst count and checks it when the slave takes the beat. The
   slave-side check covers the beat handed to the arbiter, and the arbiter
   twin ``a_write_m`` carries it to the sub-bank write port one cycle later.
-  The beats must also be taken in order, which the formal assertion does
-  not require.
+  The beats must also be taken in order, which the formal assertions do not
+  require.
 * ``a_write_b_after_beats`` requires the write done of every data memory beat
   of the burst before BVALID, one cycle later than the sub-bank write that
-  the formal assertion counts. It also requires OKAY where the formal
-  assertion allows OKAY or SLVERR for a data memory burst that is wholly
-  strobed, following section 11.2 of the Interface Specification.
-* The read twins compare read data with the data the sub-banks returned for
-  the beat's row, sub-bank and lanes, where the harness compares with its
-  stand-in memory.
+  the formal assertion observes.
+* The read twins compare read data with the data the sub-banks or the
+  program memory returned for the beat, where the harness compares with its
+  stand-in memories.
 * The queue soundness twins compare the flags with an occupancy counted from
   the handshakes, from the second cycle after reset. The pointer relation of
   the formal invariant and the low ready flags in the first cycle after reset
@@ -889,6 +952,9 @@ The twins differ from the formal assertions in the following ways.
   left the slave, and so state the rule for a drained pipeline as well.
 * The twins of the harness counter bounds bound the checker's own record of
   open bursts at 16, below the 31 of the harness counters.
+* ``a_ledger_room`` bounds how many bursts the write address and write data
+  channels may be apart in the checker's own record. The proofs need no such
+  bound, because the write proof counts owed beats instead.
 
 5 Planted faults
 ================

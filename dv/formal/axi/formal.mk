@@ -6,9 +6,10 @@ SBY                ?= sby
 FORMAL_AXI_BUILD   := $(BUILD)/formal/axi
 FORMAL_AXI_RTL     ?= rtl
 
-# The bounded slave proofs take five to ten minutes each when the machine is
-# shared, so a proof is stopped only after 25 minutes.
-FORMAL_AXI_TIMEOUT ?= 1500
+# Every proof is unbounded and none takes more than about two minutes. The
+# limit of 15 minutes leaves room for a two-core CI machine, where other jobs
+# can slow the SMT solvers several times over.
+FORMAL_AXI_TIMEOUT ?= 900
 
 FORMAL_AXI_PROOFS  := arb_grant slave_write slave_write_flow slave_read slave_read_flow
 

@@ -20,13 +20,14 @@ memory_map
 opt -fast
 
 [files]
-ils_pkg.sv              @RTL@/ils_pkg.sv
-ils_axi_pkg.sv          @RTL@/ils_axi_pkg.sv
-ils_fifo.sv             @RTL@/ils_fifo.sv
-ils_axi_burst.sv        @RTL@/ils_axi_burst.sv
-ils_axi_decode.sv       @RTL@/ils_axi_decode.sv
-ils_axi_wr_beat.sv      @RTL@/ils_axi_wr_beat.sv
-ils_axi_rd_beat.sv      @RTL@/ils_axi_rd_beat.sv
-ils_axi_slave.sv        @RTL@/ils_axi_slave.sv
-ils_bank_arb.sv         @RTL@/ils_bank_arb.sv
-ils_slave_rd_formal.sv  @HARNESS@/ils_slave_rd_formal.sv
+ils_pkg.sv                  @RTL@/ils_pkg.sv
+ils_axi_pkg.sv              @RTL@/ils_axi_pkg.sv
+ils_fifo.sv                 @RTL@/ils_fifo.sv
+ils_axi_burst.sv            @RTL@/ils_axi_burst.sv
+ils_axi_decode.sv           @RTL@/ils_axi_decode.sv
+ils_axi_wr_beat.sv          @RTL@/ils_axi_wr_beat.sv
+ils_axi_rd_beat.sv          @RTL@/ils_axi_rd_beat.sv
+ils_axi_slave.sv            @RTL@/ils_axi_slave.sv
+ils_bank_arb.sv             @RTL@/ils_bank_arb.sv
+ils_slave_rd_formal.sv      @HARNESS@/ils_slave_rd_formal.sv
+ils_slave_formal_bench.svh  @HARNESS@/ils_slave_formal_bench.svh
