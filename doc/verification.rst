@@ -733,36 +733,57 @@ further concurrent assertion with no formal counterpart.
 4.4 Planted faults in the AXI4 proofs
 -------------------------------------
 
-Each proof was run once against a copy of the RTL with one planted fault, as
-listed below, and failed as expected. The slave faults are edits in a copy
-of ``ils_axi_slave`` at its arbiter ports and read buffer credit, and the copy
-is selected with ``FORMAL_AXI_RTL``. abc bmc3 reports the failing frame. When
-the witness conversion of this tool version fails on the abc trace, the
-failing assertion is named by a rerun with smtbmc.
+Each proof was run once against a copy of the RTL with one planted fault and
+failed as expected. Every fault is a one-line edit in the copy, which is
+selected with ``FORMAL_AXI_RTL``. The write beat and flow faults are edits
+in ``ils_axi_slave``. The read order fault is placed in the M-stage read
+registers of ``ils_bank_arb``, because the slave holds no earlier read whose
+data could be returned instead.
+
+The faults and their results are listed below. Steps count from the reset
+cycle as step 0.
 
 .. table:: Planted faults
 
-   ========================== ============================================================ ======================================
-   Proof                      Fault                                                        Result
-   ========================== ============================================================ ======================================
-   Grant bound                Package wait limit of 9 instead of 8                         Withhold assertion fails, step 9
-   Write beats                Write beats to row 0, sub-bank 1 dropped before the arbiter  Write count at BRESP fails, step 8
-                              while the slave is told they were written
-   Read order                 Read data of row 3 replaced by the previous read's data      Read data assertion fails, step 8
-   Write flow                 Write bursts started without a response credit               Response credit invariant fails in the
-                                                                                           induction step, and from reset at
-                                                                                           step 8 in a bounded rerun
-                                                                                           (abc bmc3, depth 14)
-   Read flow                  Read beats built without a read buffer credit                Read buffer credit invariant fails in
-                                                                                           the induction step, and from reset at
-                                                                                           step 10 in a bounded rerun
-                                                                                           (abc bmc3, depth 14)
-   ========================== ============================================================ ======================================
+   ============ ============================================================== ============================================
+   Proof        Fault                                                          Result
+   ============ ============================================================== ============================================
+   Grant bound  Package wait limit of 9 instead of 8                           Withhold assertion fails, step 9
+   Write beats  Data memory beats to row 0, sub-bank 1 not marked as data      Chosen beat invariants fail in the
+                memory, so they skip the arbiter and complete as if written    induction step. From reset they fail at
+                                                                               step 5 with the sub-bank write assertions
+                                                                               (mask, row, sub-bank, data), and the write
+                                                                               count at BRESP fails at step 6
+   Read order   Row and sub-bank of a read of row 3 not loaded into the        Chosen beat contents invariant fails in the
+                M-stage registers of the arbiter, so the read returns the      induction step, and from reset at step 5.
+                data of the previous read                                      The read data assertion fails from reset at
+                                                                               step 7
+   Write flow   Response credit tied to 1, so write bursts start without a     Response credit invariant fails in the
+                response credit                                                induction step, and from reset at step 7
+   Read flow    Read buffer credit tied to 1, so read beats are built without  Read buffer credit invariant fails in the
+                a read buffer credit                                           induction step, and from reset at step 9
+   ============ ============================================================== ============================================
 
-The grant bound row was not run again, because its harness and the package
-are unchanged. The write beats and read order rows were run against the
-earlier bounded harnesses with a tagged beat. The faults planted in the
-present harnesses are given in 4.2 and 4.3.
+Each fault was first run with its proof target. The grant bound proof runs
+abc pdr, which returns a trace from reset. The base case of the slave proofs
+covers the reset cycle only, so each slave fault failed in the induction
+step, whose trace need not start from reset. Each slave fault was then run
+from reset on a copy of its script with ``mode bmc`` and a depth of 14, with
+the solver of the proof, which gives the steps above. The two flow faults
+fail at the same steps with abc bmc3. The write beat and read order runs
+were repeated with ``--keep-going`` to reach the port assertions behind the
+first failing invariant. The write beat run was stopped during step 8, after
+the BRESP assertion had failed, because each further step took minutes. In
+the read order trace the read of row 3 is the first read after reset, so the
+data returned in its place is named by the initial value of the M-stage
+registers, which have no reset.
+
+Against the unmodified RTL every proof passed just before the fault runs, in
+times close to those of the table of section 4 (``formal-axi-slave_write``
+90 s, ``formal-axi-slave_read`` 6 s, ``formal-axi-slave_read_flow`` 4 s, and
+under 1 s for ``formal-axi-slave_write_flow`` and ``formal-axi-arb_grant``).
+Further faults planted in the chosen beat proofs are described in 4.2 and
+4.3.
 
 4.5 Issue interlock
 -------------------
