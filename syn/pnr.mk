@@ -14,9 +14,11 @@ PNR_CHECK  := $(abspath syn/pnr_check.py)
 # ports size the die to twenty times its cells and detailed routing of that
 # die needs more than 7 GB. One complex multiply-accumulate element of each
 # format is laid out beside the FMA, so that the chained FMA pair and the
-# operand modifiers are placed and routed too.
-PNR_UNITS  ?= debug acc lsu dmem bank_arb4 pmem fetch csr issue axi_slave vrf \
-              sfu permute4 fma cmac_elem16 cmac_elem32
+# operand modifiers are placed and routed too. The AXI4 slave is also laid
+# out at four lanes with 128-bit data, whose detailed routing needs about half
+# the memory of the full size.
+PNR_UNITS  ?= debug acc lsu dmem bank_arb4 pmem fetch csr issue axi_slave \
+              axi_slave4 vrf sfu permute4 fma cmac_elem16 cmac_elem32
 
 pnr_dir     = $(PNR_BUILD)/$(1)
 pnr_nick    = ils_$(1)
