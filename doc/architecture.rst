@@ -93,11 +93,13 @@ row and write data of each macro are launched on the falling clock edge in the
 middle of the cycle in which a beat or fetch read is applied, and the macro
 samples them at the end of that cycle. The macro clock pins sit later on the
 clock tree than the flop clock pins, and the half cycle covers the macro hold
-time without hold buffers, but the bank decode of a fetch address must settle
-within 500 ps (half a cycle less the 30 % input budget). A beat presented
-while host access is off is ignored, so it writes nothing and reads zero. Run
-control keeps fetch reads out of every cycle in which host access is on and
-out of the cycle after it, so a registered beat never meets a fetch read.
+time without hold buffers. The bank decode of a fetch address, which drives
+the macro enables, must settle within 500 ps (half a cycle less the 30 %
+input budget). The row flops load on every access, which keeps the decode
+off their path. A beat presented while host access is off is ignored, so it
+writes nothing and reads zero. Run control keeps fetch reads out of every
+cycle in which host access is on and out of the cycle after it, so a
+registered beat never meets a fetch read.
 
 4 Physical plan
 ===============
@@ -105,9 +107,6 @@ out of the cycle after it, so a registered beat never meets a fetch read.
 The clock period is 2.5 ns at the slow ASAP7 corner. Each data-memory half
 sub-bank of the large build is one 256 x 32 macro (128 macros in all), and
 program memory is eight 256 x 128 macros. The small build builds its data
-memory from flops. Layout runs unit by unit from one configuration and SDC
-because even a two-lane build is far above the size that routes in a
-session. The units placed and routed are the complex MAC slot, the
-special-function unit, the register files, fetch with decode and issue, the
-bank arbiter, the AXI4 slave with the register block, the permute unit at
-four lanes, and one lane's load-store datapath with its sub-bank macros.
+memory from flops. Layout runs unit by unit from one flow configuration and
+one SDC. The units and the size at which each is laid out are listed in the
+layout table of the project overview.

@@ -100,8 +100,8 @@ layout of the program memory. They are handled the same way.
    * - 16
      - The permute unit and the lane load-store datapath were missing from the layout list.
      - low
-     - Both are added to the layout list of the physical plan.
-     - ``make pnr`` (``ils_debug``, ``ils_acc``, ``ils_lsu``, ``ils_dmem``, ``ils_bank_arb`` at four lanes, ``ils_fma``, ``ils_fetch`` and ``ils_csr`` clean, ``ils_pmem`` failing hold repair, the permute unit and ``ils_issue`` without a result, see the README)
+     - Both are laid out as units of their own, the permute unit at four lanes.
+     - ``make pnr UNIT=permute4`` and ``make pnr UNIT=lsu``, with the results in the layout table of the project overview
    * - 17
      - The issue decision loaded about 1,500 distribution flops, and a register-count loop setup compared a scalar register for zero in the issue cycle, leaving +1.9 ps of slack before placement.
      - high
@@ -125,5 +125,5 @@ layout of the program memory. They are handled the same way.
    * - 21
      - In the ``ils_pmem`` layout the program memory macro clock pins sat about 200 ps later on the clock tree than the flops driving them, so an enable or row address launched at the rising edge fell inside the 50 ps macro hold window, and hold repair ran out of buffers in three runs.
      - high
-     - The enable, write enable, row address and write data of every macro are launched from its own flops on the falling edge, which gives half a cycle of hold margin. The request is still formed in the cycle before the macro samples it, so the port timing is unchanged.
-     - ``test-fetch``, ``test-top-small`` pmem_strobes, pmem_running, reset_traffic, reset_burst, random programs, with assertions that every macro samples the request of the cycle that ends at its clock edge. ``make pnr UNIT=pmem`` for the macro hold, clean with +56.6 ps hold and +217.3 ps setup slack at the slow corner.
+     - The enable, write enable, row address and write data of every macro are launched from flops beside the macro on the falling edge, half a cycle before the macro samples them, which covers the clock skew of about 200 ps and the 50 ps hold without hold buffers. The request is still formed in the cycle before the macro samples it. The fetch unit must now deliver it within 30 % of the cycle, because the bank decode must settle in the 500 ps that remain before the falling edge.
+     - ``test-fetch``, ``test-top-small`` pmem_strobes, pmem_running, reset_traffic, reset_burst, random programs, with ``a_macro_en``, ``a_macro_we``, ``a_macro_addr`` and ``a_macro_wdata`` in ``ils_fetch_pmem_checker``, which check that every macro samples the request of the cycle that ends at its clock edge. ``make pnr UNIT=pmem`` for the macro hold, clean with +56.6 ps hold and +217.3 ps setup slack at the slow corner.

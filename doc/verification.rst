@@ -25,8 +25,8 @@ its outputs with an independent reference. The testbenches are listed below.
                                       memory of every build, and the load-store datapath against a cycle
                                       model
    ``test-fetch``    Fetch and host   Bundle-sequence model of fetch and loops at both AXI4 widths, and the
-                                      register block with run control at 4 and 16 lanes, including the
-                                      meeting requests of 3.5
+                                      register block with run control at 4 and 16 lanes, and the meeting
+                                      tests of section 3.5
    ``test-issue``    Decode and issue Directed and random bundles at 2, 4 and 16 lanes
    ================= ================ =====================================================================
 
@@ -396,8 +396,9 @@ Specification, the ports of the core do not show whether the requests fell
 in one cycle, so the top-level tests accept the outcome of either order.
 These are a host ``SEM_ADD`` or ``SEM_SUB`` in the cycle in which the core
 updates the same semaphore, and HALT in the cycle in which an ``END``
-bundle issues. The bound checkers check the outcome of the meeting cycle
-itself in every unit and top-level run, as listed below.
+bundle issues. The checkers bound to the register block and run control
+check the outcome of the meeting cycle itself in ``make test-fetch`` and in
+every top-level test, as listed below.
 
 .. table:: Meeting assertions and cover properties
 
@@ -406,7 +407,8 @@ itself in every unit and top-level run, as listed below.
    ======================== ======================== ==========================================================
    ``a_sem_next``           ``ils_csr_checker``      Each semaphore holds the exact sum of its previous value,
                                                      the host write and the ``SPOST`` and ``SWAIT`` updates
-                                                     applied in the previous cycle, saturated to 0 to 0xFFFF
+                                                     applied in the previous cycle, saturated to the range 0
+                                                     to 0xFFFF
    ``a_sem_saturate_error`` ``ils_csr_checker``      A saturation of that sum sets the semaphore error bit
    ``a_sem_error_cause``    ``ils_csr_checker``      The semaphore error bit is set only by a saturation
    ``c_sem_meet``           ``ils_csr_checker``      Host and core update one semaphore in one cycle
@@ -421,8 +423,8 @@ itself in every unit and top-level run, as listed below.
    ``c_halt_end_restart``   ``ils_csr_run_checker``  START after such a HALT
    ======================== ======================== ==========================================================
 
-The semaphore model of ``ils_csr_checker`` reads only the ports of the
-register block. A host write counts as applied in the cycle before BVALID
+``ils_csr_checker`` computes the exact sum from the ports of the register
+block alone. A host write counts as applied in the cycle before BVALID
 rises, with the address, data and strobes that the checker copied at the
 last AW and W handshakes. Verilator records the cover properties in the
 coverage data, but ``make coverage`` checks only the covergroups of 3.2.
@@ -432,8 +434,8 @@ below. Its stand-in issue stage drives the core update in the cycle in
 which the register block applies the host write, and holds the ``END``
 bundle until the HALT pulse. Each test counts the meetings at the unit
 ports, with the cycle of a host write taken from the write enable of the
-register block, and fails when a case did not meet. The expected semaphore values
-and error bits are the exact sums of section 12 of the Interface
+register block, and fails when a case did not meet. The expected semaphore
+values and error bits are the exact sums of section 12 of the Interface
 Specification, written into the test case by case.
 
 .. table:: Meeting tests of the host testbench
@@ -445,8 +447,9 @@ Specification, written into the test case by case.
                          ``SWAIT`` take, an ``SPOST`` or both. Two cases saturate above
                          0xFFFF and two below zero, two end at exactly 0xFFFF and zero,
                          in two a core update keeps a sum in range that the host write
-                         alone would saturate, and one has all three updates. A run must
-                         count 36 meetings, eight above 0xFFFF and eight below zero.
+                         alone would saturate, and three have all three updates (the two
+                         widest sums and one sum in range). A run must count 36 meetings,
+                         eight above 0xFFFF and eight below zero.
    ``halt_meets_end``    Four runs in which HALT meets the ``END`` bundle, each after a
                          random drain, then a run to DONE that must see no HALTED cycle.
                          A run must count four meetings.
@@ -462,11 +465,11 @@ unchanged and states its properties as immediate assertions over harness
 state, because ``read_slang`` accepts no SVA sequences.
 
 Every property of the grant bound proof is also a concurrent assertion in
-``ils_bank_arb_checker``. Every property of the slave proofs has a
-concurrent twin in the slave checkers (``ils_axi_slave_wr_checker`` and
-``ils_axi_slave_rd_checker``) or in ``ils_bank_arb_checker``, and 4.6 lists
-the twins and the helper invariants that have none. The checkers bind
-themselves to the design, so they run in the AXI4 unit testbench
+``ils_bank_arb_checker``. Every assertion of the slave proofs except the
+helper invariants listed in 4.6 has a concurrent twin in the slave checkers
+(``ils_axi_slave_wr_checker`` and ``ils_axi_slave_rd_checker``) or in
+``ils_bank_arb_checker``. The twins are listed in 4.6 as well. The checkers
+bind themselves to the design, so they run in the AXI4 unit testbench
 (``make test-axi``) and in every top-level test.
 
 A proof target fails when ``sby`` is missing, when a property fails, when the
@@ -493,16 +496,15 @@ eight-core machine with a load average of five to seven.
                                                                      (1-induction)
    ================================== ============ ================= =================== ========
 
-The write beat and read order proofs close by k-induction at depth 1 over their
-invariants, so no reset depth limits the bursts they cover. Their run time
-depends on the solver. Bitwuzla solved the owed-beat invariants of the write
-proof about ten times faster than yices. The read proof took 30 s with
-boolector, and yices and abc pdr gave no decision on it.
+The write beat and read order proofs close by k-induction at depth 1 over
+their invariants, so no reset depth limits the bursts they cover.
 
 The three slave harnesses share ``ils_slave_formal_bench.svh``, which is
 included in the body of each. It holds the slave, the arbiter, the burst
-arithmetic (region, legal burst, beat address, byte lanes, queue slots) and
-the assumptions of a legal master and core common to all slave proofs.
+arithmetic and the assumptions of a legal master and core common to all
+slave proofs. The burst arithmetic gives the region of an address, whether
+a burst is legal, the address and byte lanes of each beat and the queue
+slot of each entry.
 
 4.1 Grant bound
 ---------------
@@ -546,21 +548,18 @@ lost to a read and write contest.
 4.2 Write beats
 ---------------
 
-Every write beat accepted on the W channel that strobes a whole 32-bit unit
-of data memory reaches the sub-bank write port exactly once, in the cycle
-after the slave takes it, at the row, sub-bank and 32-bit halves that its
-address and strobes give, and with its own data. Any other beat never reaches
-the port. The
-BRESP of its burst is presented only after the beat has left the writes in
-flight, and carries the burst's AWID. The response is DECERR exactly outside
-the memory map, so a mapped burst never answers DECERR. It is never milder
-than the beat's own response, which is SLVERR for a partly strobed 32-bit
-unit and for a program-memory beat taken while host access is off. The BRESP
-is the merge of exactly AWLEN+1 entries of the writes in flight. Because
-every beat can be the chosen one, the exact OKAY or SLVERR of section 11.2
-of the Interface Specification follows. BVALID is held with a stable payload
-until BREADY, no BRESP is sent without an open write address, and a beat
-offered to the arbiter is held unchanged until it is taken.
+Every write beat that strobes a whole 32-bit unit of data memory reaches the
+sub-bank write port once, in the cycle after the slave takes it, at the row,
+sub-bank and halves that its address and strobes give, and with its data.
+Other beats do not reach the port. The BRESP of its burst carries the AWID,
+follows the beat out of the writes in flight and merges AWLEN+1 entries. It
+is DECERR for a burst outside the memory map and for no other burst. It is no
+milder than the response of the beat (SLVERR for a partly strobed unit or a
+program-memory beat taken while host access is off). Because any beat can be
+chosen, the OKAY or SLVERR of section 11.2 of the Interface Specification
+follows. BVALID is held with a stable payload until BREADY, no BRESP is sent
+without an open write address, and a beat offered to the arbiter is held
+until it is taken.
 
 The harness ``ils_slave_wr_formal`` follows one chosen write beat. Free
 inputs, sampled once, choose it in one of two ways. A beat that arrives after
@@ -601,26 +600,20 @@ WLAST, RREADY, BREADY, the program-memory enable and all other AXI4 inputs
 are free in every slave proof. Memory read data is free in the write proof
 and in the flow proofs.
 
-The proof closes by one step of induction. Its invariants restate the write
-flow invariants below and add invariants that tie the counters of the chosen
-beat to the queues. The beats owed equal the beats that the active and
-queued bursts have still to build, less the beats in the write data queue,
-and at each stage the slave's copy of the chosen beat (address, id, halves,
-response, data) holds what the harness expects. A cover run to a depth of 14 cycles reached all seven
-covers: the chosen beat through each way of choosing it, a DECERR burst, a
-program-memory SLVERR, and a memory burst that answers SLVERR because of
-another beat. Each of three planted faults in a copy of the RTL made the
-proof fail: the strobe window removed, an arbiter write without a grant, and
-the response merge not reset at the last beat.
+The write beat proof closes by one step of induction. Its invariants restate
+the write flow invariants below and add invariants that tie the counters of
+the chosen beat to the queues. The beats owed equal the beats that the
+active and queued bursts have still to build, less the beats in the write
+data queue, and at each stage the slave's copy of the chosen beat (address,
+id, halves, response, data) holds what the harness expects. Planted faults
+in a copy of the RTL that make the proof fail are listed in 4.4.
 
 The proof has these limits.
 
-* Only the chosen beat carries data. The data independence of the slave is
-  argued, not proved.
-* Reset is applied in the first cycle only.
+* It is a safety proof, so a slave that never answers passes.
+* Only the two-lane build is proved.
 * The owed-beat sums, the chain of ids and DECERR within a burst and the
   stage invariants of the writes in flight have no concurrent twin.
-* Its run time depends on bitwuzla.
 
 The proof ``formal-axi-slave_write_flow`` runs the harness
 ``ils_slave_formal`` with ``WRITE_FLOW`` defined. The harness holds the same
@@ -679,15 +672,15 @@ request. Because RREADY is free and the stand-ins return data in a fixed
 cycle, a read beat offered without a place in the read buffer would lose
 data and fail the proof.
 
-The proof closes by one step of induction. Its invariants restate the read
-flow invariants below and add three of their own. The last beats ahead of
-the chosen beat count the earlier open bursts, the beats of its burst ahead
-of it plus those returned give its beat number, and at each stage the
-slave's copy of the chosen beat holds what the harness expects. A cover run
-to a depth of 24 cycles reached all ten covers: a data memory beat, program
-memory beats with host access on and off, an unmapped beat, WRAP and FIXED
-bursts, a third burst after reset and the deepest queue positions. Each of
-nine planted faults in a copy of the RTL made the proof fail.
+The read order proof closes by one step of induction. Its invariants
+restate the read flow invariants below and add invariants of the chosen
+beat. The last beats ahead of the chosen beat count the earlier open bursts,
+and the beats of its burst ahead of it plus those returned give its beat
+number. At each stage the slave's copy of the chosen beat holds what the
+harness expects. In the burst sequencer this is the sequencer state (id,
+next address, beats remaining, size, type and wrap mask), and at the head it
+is the whole head beat. Planted faults in a copy of the RTL that make the
+proof fail are listed in 4.4.
 
 The proof has these limits.
 
@@ -733,7 +726,7 @@ further concurrent assertion with no formal counterpart.
 4.4 Planted faults in the AXI4 proofs
 -------------------------------------
 
-Each proof was run once against a copy of the RTL with one planted fault and
+Each proof was run against a copy of the RTL with one planted fault and
 failed as expected. Every fault is a one-line edit in the copy, which is
 selected with ``FORMAL_AXI_RTL``. The write beat and flow faults are edits
 in ``ils_axi_slave``. The read order fault is placed in the M-stage read
@@ -764,26 +757,22 @@ cycle as step 0.
                 a read buffer credit                                           induction step, and from reset at step 9
    ============ ============================================================== ============================================
 
-Each fault was first run with its proof target. The grant bound proof runs
-abc pdr, which returns a trace from reset. The base case of the slave proofs
-covers the reset cycle only, so each slave fault failed in the induction
-step, whose trace need not start from reset. Each slave fault was then run
-from reset on a copy of its script with ``mode bmc`` and a depth of 14, with
-the solver of the proof, which gives the steps above. The two flow faults
-fail at the same steps with abc bmc3. The write beat and read order runs
-were repeated with ``--keep-going`` to reach the port assertions behind the
-first failing invariant. The write beat run was stopped during step 8, after
-the BRESP assertion had failed, because each further step took minutes. In
-the read order trace the read of row 3 is the first read after reset, so the
-data returned in its place is named by the initial value of the M-stage
-registers, which have no reset.
+The faults were run in the two ways listed below.
 
-Against the unmodified RTL every proof passed just before the fault runs, in
-times close to those of the table of section 4 (``formal-axi-slave_write``
-90 s, ``formal-axi-slave_read`` 6 s, ``formal-axi-slave_read_flow`` 4 s, and
-under 1 s for ``formal-axi-slave_write_flow`` and ``formal-axi-arb_grant``).
-Further faults planted in the chosen beat proofs are described in 4.2 and
-4.3.
+* With its proof target. The grant bound proof runs abc pdr, which returns a
+  trace from reset. The base case of the slave proofs covers the reset cycle
+  only, and each slave fault failed in the induction step, whose trace need
+  not start from reset.
+* From reset, for the slave faults only, on a copy of the proof script with
+  ``mode bmc``, a depth of 14 and the solver of the proof. These runs give
+  the steps in the table. The two flow faults fail at the same steps with
+  abc bmc3.
+
+The write beat and read order runs were repeated with ``--keep-going`` to
+reach the port assertions behind the first failing invariant. The write beat
+run ended in step 8.
+
+Against the unmodified RTL every proof passed just before the fault runs.
 
 4.5 Issue interlock
 -------------------
@@ -942,11 +931,13 @@ appear in both, and each copy checks the signals and queues of its own side.
    ============================================== ================= ==========================================
 
 The helper invariants that place the chosen beat in the slave are stated
-over harness counters and have no twin. Of the invariants over the slave
-alone, the owed-beat sums, the chain of ids and DECERR within a write burst
-and the data and memory stage invariants of the writes in flight (write
-proof), and the sequencer state and head beat invariants (read proof), have
-no twin either.
+over harness counters and have no twin. The helper invariants below have no
+twin either.
+
+* In the write proof, the owed-beat sums, the chain of ids and DECERR within
+  a write burst, and the data and memory stage invariants of the writes in
+  flight.
+* In the read proof, the sequencer state and head beat invariants.
 
 The twins differ from the formal assertions in the following ways.
 
@@ -1305,7 +1296,7 @@ fails when they differ from the committed files.
 
 Synthesis runs as one Yosys process, and the whole target should be started
 detached. The figures below are from one run of
-``make test-gates BUILD=<folder>`` on the current RTL, on the eight-core
+``make test-gates BUILD=<folder>`` on the RTL of this tree, on the eight-core
 machine while two layout runs and other tests shared it.
 
 .. table:: Gate-level run of the small build
@@ -1332,11 +1323,8 @@ within one instance and has not been tried.
 
 The verdict of this run is PASS. Every register read matched, the done
 interrupt came 404 cycles after START and all 384 result beats matched the
-expected image. No control port was unknown in reset or in any cycle after
-it. An earlier run, before the AXI4 slave drove its response and read data
-ports to zero while no response is offered, failed the reset check on
-``s_axi_bresp``, ``s_axi_bid``, ``s_axi_rresp``, ``s_axi_rid`` and
-``s_axi_rlast``, which came from FIFO storage without reset.
+expected image. No control port was unknown at either reset sample or at
+any falling edge at which 6.2 checks it.
 
 Most flops hold data memory, which takes 65,536 bits in the small build.
 ``make test-gates`` prints the wall time and peak memory of each step and
