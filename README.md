@@ -44,7 +44,7 @@ The builds are selected by the top-level parameters of `ils_vdsp`.
 | Large | 16    | 1024       | 512        | 1          |
 | Small | 4     | 256        | 128        | 0          |
 
-## Layout
+## Repository
 
 | Folder     | Contents                                               |
 |------------|--------------------------------------------------------|
@@ -75,15 +75,25 @@ make test-gates     # gate-level run of the small build in Icarus
 ```
 
 The CI test command is `bash .ci/run`, which installs the Python packages
-and runs lint, elab, `test COVERAGE=1`, coverage, formal and mutants.
-The verification document (`doc/verification.rst`) describes the tests, the
-test plan, the proofs and the planted faults.
+and runs lint, elab, `test COVERAGE=1`, coverage, formal and mutants. A
+full run on a clean clone of this tree, with an empty HOME on an otherwise
+idle eight-core machine, passed in 1,343 s, split as below.
+
+| Step | Time |
+|------|------|
+| `make -j8 lint elab` | 75 s |
+| `make test COVERAGE=1` | 396 s |
+| `make coverage` | 2 s |
+| `make -j4 formal` | 108 s |
+| `make mutants` | 760 s |
+The Ilsan-VDSP Verification document describes the tests, coverage, the
+test plan, the proofs, the planted faults and the gate-level run.
 
 ## Measured results
 
-The figures below come from simulation and name the make target that
-produced them. The targets are those of the customer requirements. The
-throughput figures come from the core's own counters (CYCLES, COMPUTE_OPS
+The figures below name the make target that produced them. The targets
+are those of the requirements. The throughput figures come from the core's
+counters (CYCLES, COMPUTE_OPS
 and READ_BEATS) in the streaming kernel test, which runs the
 software-pipelined inversion over ring buffers paced by the semaphores while
 the testbench host loads inputs and drains results through AXI4.
@@ -100,14 +110,15 @@ the testbench host loads inputs and drains results through AXI4.
 | Cycles per inversion, small build, streaming kernel | 8.42 | 13 | `test-top-small` |
 | Compute-slot utilization, streaming kernel | 78.2 % (large), 83.1 % (small) | 70 % | `test-top-large`, `test-top-small` |
 | Read-channel utilization, streaming kernel | 55.0 % (large), 59.1 % (small) | reported | `test-top-large`, `test-top-small` |
-| Line and branch coverage of rtl/, unit and top-level tests of both builds | 100.00 % of lines (2,549 points), 100.00 % of branches (688 points), 608 of 614 test-plan bins (6 listed as known) | 90 % each | `coverage` |
+| Line and branch coverage of rtl/, unit and top-level tests of both builds | 100.00 % of lines (2,566 points), 100.00 % of branches (702 points), 608 of 614 test-plan bins (6 listed as known) | 90 % each | `coverage` |
 | Issue interlock: no bundle issues with a source in flight, writes to one register land in order | proved, unbounded (abc pdr) | proved | `formal-issue` |
 | AXI4 beat waiting at most 16 cycles for its sub-bank | proved, unbounded (abc pdr) | proved | `formal-axi-arb_grant` |
-| AXI4 slave write beats written once before BRESP | bounded proof, 11 cycles from reset | proved | `formal-axi-slave_write` |
-| AXI4 slave read data and responses in request order | bounded proof, 13 cycles from reset | proved | `formal-axi-slave_read` |
+| AXI4 slave write beats written once before BRESP | proved, unbounded (1-induction, smtbmc bitwuzla) | proved | `formal-axi-slave_write` |
+| AXI4 slave read data and responses in request order | proved, unbounded (1-induction, smtbmc bitwuzla) | proved | `formal-axi-slave_read` |
 | AXI4 slave write queues, credits and open-burst count | proved, unbounded (1-induction, smtbmc boolector) | proved | `formal-axi-slave_write_flow` |
 | AXI4 slave read queues, credits and open-burst count | proved, unbounded (1-induction, smtbmc boolector) | proved | `formal-axi-slave_read_flow` |
 | Planted faults, whole table of 44 rows | 41 killed, m36 proved equivalent with eqy, m02 and m06 waived | every row killed or proved equivalent, two waivers at most | `mutants` |
+| Gate-level run of the small build from unknown initial values: result beats, register reads, control outputs known after reset | 384 result beats and every register read match, 0 control outputs unknown where checked | passes | `test-gates` |
 
 The batch kernel (test `kernel`) runs one matrix per lane per loop pass with
 no overlap and stays as a reference at 15.14 (large) and 60.72 (small)
@@ -145,11 +156,15 @@ its worst path.
 ### Layout
 
 `make pnr` lays the core out unit by unit, each unit with 30 % of the cycle
-assumed outside it on every port. The whole core and one complex MAC slot
-are past 40,000 cells, so the slot is laid out as its binary32 FMA, and the
-permute unit and the sub-bank arbiter at four lanes. Every other unit has
-the size it has in the large build. The list is below, with the result of
-the last run of each unit.
+assumed outside it on every port. The fetch request to the program memory
+is the one exception, because the program memory takes it into
+falling-edge flops, so the fetch unit must deliver it within 30 % of the
+cycle. The whole core and one complex MAC slot are past 40,000 cells, so
+the slot is laid out as its binary32 FMA and as one complex MAC element in
+each format, and the permute unit and the sub-bank arbiter at four lanes.
+The AXI4 slave is laid out at full size and at four lanes with 128-bit
+data. Every other unit has the size it has in the large build. The list is
+below, with the result of the last run of each unit.
 
 | Unit | Size | Result | Make target |
 |------|------|--------|-------------|
@@ -158,15 +173,18 @@ the last run of each unit.
 | `ils_lsu` | large build | clean | `pnr UNIT=lsu` |
 | `ils_dmem` | large build, eight 256 x 32 macros | clean | `pnr UNIT=dmem` |
 | `ils_bank_arb` | four lanes | clean | `pnr UNIT=bank_arb4` |
-| `ils_pmem` | large build, eight 256 x 128 macros | fails clock tree synthesis (hold) | `pnr UNIT=pmem` |
+| `ils_pmem` | large build, eight 256 x 128 macros | clean | `pnr UNIT=pmem` |
 | `ils_fetch` | large build | clean | `pnr UNIT=fetch` |
 | `ils_csr` | large build | clean | `pnr UNIT=csr` |
-| `ils_issue` | large build | no result, detailed routing killed for memory | `pnr UNIT=issue` |
-| `ils_axi_slave` | large build | no result, detailed routing stopped for memory | `pnr UNIT=axi_slave` |
-| `ils_vrf` | large build | run not finished | `pnr UNIT=vrf` |
-| `ils_sfu` | large build | no result, detailed routing killed for memory | `pnr UNIT=sfu` |
-| `ils_permute` | four lanes | no result, detailed routing killed for memory | `pnr UNIT=permute4` |
+| `ils_issue` | large build | clean | `pnr UNIT=issue` |
+| `ils_axi_slave` | large build | clean | `pnr UNIT=axi_slave` |
+| `ils_axi_slave` | four lanes, 128-bit data | clean | `pnr UNIT=axi_slave4` |
+| `ils_vrf` | large build | clean | `pnr UNIT=vrf` |
+| `ils_sfu` | large build | clean | `pnr UNIT=sfu` |
+| `ils_permute` | four lanes | clean | `pnr UNIT=permute4` |
 | `ils_fma` | binary32 | clean | `pnr UNIT=fma` |
+| `ils_cmac_elem` | binary16 | clean | `pnr UNIT=cmac_elem16` |
+| `ils_cmac_elem` | binary32 | clean | `pnr UNIT=cmac_elem32` |
 
 A clean run has every net routed, no router violation and no negative
 setup or hold slack at the slow (WC) and fast (BC) corners. The clean runs
@@ -179,70 +197,67 @@ are listed below with their worst slack.
 | `ils_lsu` | 2,252 | +1,093.1 ps | +13.0 ps | +1,447.2 ps | +17.2 ps | `pnr UNIT=lsu` |
 | `ils_dmem` | 2,717 | +1,027.5 ps | +25.9 ps | +1,365.2 ps | +15.0 ps | `pnr UNIT=dmem` |
 | `ils_bank_arb` (four lanes) | 1,671 | +460.4 ps | 0.0 ps | +764.7 ps | 0.0 ps | `pnr UNIT=bank_arb4` |
-| `ils_fma` (binary32) | 9,489 | +39.3 ps | +14.3 ps | +952.4 ps | +16.5 ps | `pnr UNIT=fma` |
-| `ils_fetch` | 6,724 | +492.4 ps | +14.4 ps | +1,165.6 ps | +19.4 ps | `pnr UNIT=fetch` |
+| `ils_pmem` | 9,999 | +217.3 ps | +56.6 ps | +345.2 ps | +26.5 ps | `pnr UNIT=pmem` |
+| `ils_fetch` | 6,711 | +404.6 ps | +16.0 ps | +594.6 ps | +20.6 ps | `pnr UNIT=fetch` |
 | `ils_csr` | 11,466 | +129.6 ps | +6.9 ps | +864.7 ps | +15.2 ps | `pnr UNIT=csr` |
+| `ils_issue` | 25,649 | +190.4 ps | +30.5 ps | +605.6 ps | +22.1 ps | `pnr UNIT=issue` |
+| `ils_axi_slave` | 30,165 | +502.5 ps | +30.8 ps | +768.4 ps | +24.7 ps | `pnr UNIT=axi_slave` |
+| `ils_axi_slave` (four lanes, 128-bit data) | 10,364 | +578.3 ps | +20.8 ps | +806.0 ps | +20.4 ps | `pnr UNIT=axi_slave4` |
+| `ils_vrf` | 26,730 | +168.6 ps | +104.6 ps | +511.1 ps | +51.9 ps | `pnr UNIT=vrf` |
+| `ils_sfu` | 27,913 | +128.5 ps | +25.3 ps | +994.5 ps | +24.6 ps | `pnr UNIT=sfu` |
+| `ils_permute` (four lanes) | 28,555 | +883.2 ps | +15.9 ps | +1,626.1 ps | +12.9 ps | `pnr UNIT=permute4` |
+| `ils_fma` (binary32) | 9,489 | +39.3 ps | +14.3 ps | +952.4 ps | +16.5 ps | `pnr UNIT=fma` |
+| `ils_cmac_elem` (binary16) | 14,123 | +370.5 ps | +19.8 ps | +1,115.7 ps | +20.9 ps | `pnr UNIT=cmac_elem16` |
+| `ils_cmac_elem` (binary32) | 37,274 | +33.6 ps | +7.4 ps | +908.3 ps | +12.4 ps | `pnr UNIT=cmac_elem32` |
 
 The zero hold slack of the sub-bank arbiter is a port-to-port path. Read
 data from the lanes passes through the unit without a flop, so the 25 ps
 minimum input delay meets the 25 ps output hold requirement exactly.
 
+The program memory launches the enable, write enable, row and write data of
+each macro from falling-edge flops. Clock tree synthesis places the macro
+clock pins later on the tree than the flop clock pins, and the half cycle
+covers the 50 ps macro hold without hold buffers (`pnr UNIT=pmem`).
+
+Detailed routing is the memory peak of `make pnr`. The last runs peaked at
+13.2 GB (`pnr UNIT=axi_slave`), 12.5 GB (`pnr UNIT=pmem`), 11.3 GB
+(`pnr UNIT=cmac_elem32`), 9.8 GB (`pnr UNIT=vrf`), 9.1 GB
+(`pnr UNIT=permute4`), 8.6 GB (`pnr UNIT=issue`, `pnr UNIT=sfu`) and about
+5 GB for units under 15,000 cells (`pnr UNIT=axi_slave4`,
+`pnr UNIT=cmac_elem16`). On a 23 GB machine two of the larger runs fit
+beside each other only with nothing else running, and the two largest do
+not fit together. `make pnr` therefore runs the units one after another.
+
+## Release
+
+This tree is release 1.0. Every unit in the layout list above is clean,
+the gate-level run passes and the full CI run passes. The known issues
+below are open limits, and none is a missing feature, a known data
+corruption or a hang.
+
 ## Known issues
 
-Each line is a failing test, a missed target or a feature not yet built.
-Release 1.0 is not declared, because not every layout run below is clean
-and the gate-level run has not passed on the current RTL.
+Each item is a failing test, a missed target, a limit of the verification
+or a feature not yet built.
 
-- CI time: the aim is half an hour. The last CI run of the landed tree
-  took 3,766 s. A check of `.ci/run` on a clean clone of this tree, before
-  its last AXI4 slave change and with lint at four jobs and model builds at
-  three, passed lint and elab (649 s), `test COVERAGE=1` (2,177 s, every
-  target), coverage (8 s) and formal (558 s) on this eight-core machine
-  while layout runs and synthesis shared it. The planted-fault step had run
-  28 of its 44 rows in 52 minutes, every one killed, proved equivalent or
-  waived, when the tree was landed. The top-level coverage builds and the
-  planted-fault builds take most of the time.
 - Planted faults: the waivers of m02 and m06 rest on argument, because
   their eqy proofs did not close, and they are the two waivers the table
   allows.
-- Formal: the two AXI4 slave proofs of beats and order are bounded at 11
-  and 13 cycles from reset, so they cover write bursts of up to three beats
-  and read bursts of up to five beats from address to response. Neither abc
-  pdr nor k-induction with strengthening invariants closed them within the
-  run-time budget. Only the queue, credit and open-burst invariants of each
-  side are proved unbounded. Their concurrent twins in the bound checkers
-  run in every Verilator test and check every burst length.
-- Layout: `ils_pmem` fails clock tree synthesis in three runs. Hold repair
-  on the data inputs of the eight program memory macros (hold time 50 ps)
-  runs out of buffers. The first run, with the host write data driven from
-  the unit's ports, stopped at -96.7 ps. With the host request registered
-  beside the macros it stopped at -143.8 ps, and with the macro clock wires
-  also buffered every 60 um at -133.4 ps. The macro clock tree arrives
-  about 200 ps after the register clock tree, which the flow's latency
-  balancing does not close.
-- Layout: `ils_issue`, `ils_permute` (four lanes), `ils_sfu` and
-  `ils_axi_slave` have no result. In their last runs detailed routing grew
-  past 6 GB (issue), 8 GB (permute and sfu) and 10 GB (axi_slave) and was
-  stopped for memory on this 23 GB machine while other jobs ran.
-- Layout: `ils_vrf` has no result. Its earlier run was stopped before
-  routing, and its last run, held back while other jobs used the memory,
-  had not reached routing when this tree was landed.
-- Layout: each unit run assumes 30 % of the cycle outside the unit on every
-  port, so paths between units are not covered by layout.
-- Gate-level run: `make test-gates` on the RTL before the last AXI4 slave
-  and program memory changes passed its functional part (all 384 result
-  beats and every register read) and failed its reset check. The AXI4
-  outputs `s_axi_bresp bid rresp rid rlast` came from queue storage without
-  reset and were unknown in reset and after it. The slave now drives them
-  to zero while no response is offered, but the gate-level run has not been
-  repeated on the current RTL. The run took 1 h 14 min at a peak of 4.4 GB.
+- Layout and synthesis: each unit run assumes 30 % of the cycle outside
+  the unit on every port (70 % on the fetch request to the program memory).
+  Paths between units are timed only by `make synth-timing`, whose figures
+  above come from the RTL before the program memory launched its macro
+  inputs on the falling edge. That run takes about an hour and over 8 GB
+  and was not repeated.
 - The top-level testbench drives a falling edge on the port reset, but a
   reset synchronizer flop that starts at zero in simulation gives the units
   behind it no falling edge, so they reset only at the first clock edge.
   The AXI4 slave checkers therefore skip the first clock of their reset
   checks.
-- Where a host update and a core update meet in one cycle, or HALT meets an
-  `END`, the tests cannot see the meeting cycle from the ports and accept
-  either legal outcome.
+- Formal: the AXI4 slave proofs are safety proofs on the two-lane build.
+  They show that no write beat is lost, repeated or misplaced and that read
+  data keeps request order, but not that every request is answered. The
+  bounded wait at the sub-bank arbiter is proved separately
+  (`formal-axi-arb_grant`).
 - Area: one lane is about 219,000 cells after synthesis, 138,000 of them in
   the 24 FMAs of its two complex MAC slots.
