@@ -57,8 +57,8 @@ The builds are selected by the top-level parameters of `ils_vdsp`.
 ## Build and test
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
-eqy, Icarus Verilog, Python 3 with NumPy and softfloatpy, and the ASAP7 platform of the OpenROAD
-flow scripts.
+eqy, Icarus Verilog, Python 3 with NumPy and softfloatpy, and the ASAP7
+platform of the OpenROAD flow scripts.
 
 ```
 make lint           # Verilator -Wall and slang on the large, small and two-lane builds,
@@ -86,6 +86,7 @@ idle eight-core machine, passed in 1,343 s, split as below.
 | `make coverage` | 2 s |
 | `make -j4 formal` | 108 s |
 | `make mutants` | 760 s |
+
 The Ilsan-VDSP Verification document describes the tests, coverage, the
 test plan, the proofs, the planted faults and the gate-level run.
 
@@ -93,8 +94,8 @@ test plan, the proofs, the planted faults and the gate-level run.
 
 The figures below name the make target that produced them. The targets
 are those of the requirements. The throughput figures come from the core's
-counters (CYCLES, COMPUTE_OPS
-and READ_BEATS) in the streaming kernel test, which runs the
+counters (CYCLES, COMPUTE_OPS and READ_BEATS) in the streaming kernel
+test, which runs the
 software-pipelined inversion over ring buffers paced by the semaphores while
 the testbench host loads inputs and drains results through AXI4.
 
