@@ -63,6 +63,29 @@ $(addprefix lint-checkers-slang-,$(LINT_BUILDS)): lint-checkers-slang-%: $(CHECK
 	$(SLANG) --top $(TOP) -f $(RTL_F) $(LINT_CHECKERS) -Werror \
 	  $(addprefix -G ,$(call params,$*))
 
+# MMSE detector and precoder, alone and with its bound checkers
+MMSE_F       := rtl/ils_mmse.f
+MMSE_CHECK_F := rtl/ils_mmse_checkers.f
+MMSE_TOP     := ils_mmse
+MMSE_CHECKERS = $(filter %.sv,$(shell cat $(MMSE_CHECK_F) 2>/dev/null))
+
+.PHONY: lint-mmse lint-verilator-mmse lint-slang-mmse lint-checkers-verilator-mmse \
+        lint-checkers-slang-mmse
+lint: lint-mmse
+lint-mmse: lint-verilator-mmse lint-slang-mmse lint-checkers-verilator-mmse lint-checkers-slang-mmse
+
+lint-verilator-mmse:
+	$(VERILATOR) --lint-only -Wall --top-module $(MMSE_TOP) -f $(MMSE_F)
+
+lint-slang-mmse:
+	$(SLANG) --top $(MMSE_TOP) -f $(MMSE_F) -Werror
+
+lint-checkers-verilator-mmse: $(MMSE_CHECK_F)
+	$(VERILATOR) --lint-only -Wall --top-module $(MMSE_TOP) -f $(MMSE_F) $(MMSE_CHECKERS)
+
+lint-checkers-slang-mmse: $(MMSE_CHECK_F)
+	$(SLANG) --top $(MMSE_TOP) -f $(MMSE_F) $(MMSE_CHECKERS) -Werror
+
 # =============================================================================
 # Elaboration
 # =============================================================================
@@ -86,6 +109,19 @@ $(addprefix elab-,$(ELAB_BUILDS)): elab-%:
 	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log -p '$(strip $(call elab_script,$*))'
 
+MMSE_MACRO_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_64x256.lib
+
+.PHONY: elab-mmse
+elab: elab-mmse
+elab-mmse:
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/mmse.log -p '$(strip \
+	  $(foreach lib,$(MMSE_MACRO_LIBS),read_liberty -lib $(lib);) \
+	  read_slang -D SYNTHESIS -f $(MMSE_F) --top $(MMSE_TOP); \
+	  hierarchy -check -top $(MMSE_TOP); proc; \
+	  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
+	  check -assert)'
+
 # =============================================================================
 # Tests
 # =============================================================================
@@ -101,6 +137,7 @@ include dv/gates/gates.mk
 include syn/pnr.mk
 include $(wildcard dv/formal/*/formal.mk)
 include $(wildcard dv/coverage/coverage.mk)
+include $(wildcard dv/mmse/*/*.mk)
 
 # =============================================================================
 # Formal
@@ -115,7 +152,7 @@ formal: $(FORMAL_TARGETS)
 
 # The top-level builds take longest, so they start first.
 TESTS := test-top-large test-top-small test-model test-kernel-model test-stream-model test-cmac test-sfu \
-         test-permute test-axi test-fetch test-issue
+         test-permute test-axi test-fetch test-issue $(MMSE_TESTS)
 TEST_JOBS ?= 3
 
 # Each target runs to the end and leaves its verdict, so the summary names
@@ -144,7 +181,8 @@ test:
 # =============================================================================
 
 # The seed table is left as its generator writes it.
-FORMAT_FILES := $(filter-out rtl/ils_sfu_seed.sv,$(wildcard rtl/*.sv dv/*/*.sv dv/*/*.svh dv/unit/*/*.sv dv/unit/*/*.svh))
+FORMAT_FILES := $(filter-out rtl/ils_sfu_seed.sv,$(wildcard rtl/*.sv dv/*/*.sv dv/*/*.svh dv/unit/*/*.sv dv/unit/*/*.svh \
+                  dv/mmse/*/*.sv dv/mmse/*/*.svh))
 
 .PHONY: format
 format:

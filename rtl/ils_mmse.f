@@ -1,0 +1,19 @@
+rtl/ils_pkg.sv
+rtl/ils_mmse_pkg.sv
+rtl/ils_fifo.sv
+rtl/ils_fma.sv
+rtl/ils_fma_lza.sv
+rtl/ils_ram_sp.sv
+rtl/ils_rst_sync.sv
+rtl/ils_sfu_newton.sv
+rtl/ils_sfu_round.sv
+rtl/ils_sfu_seed.sv
+rtl/ils_sfu_unpack.sv
+rtl/ils_mmse_chan.sv
+rtl/ils_mmse_hbuf.sv
+rtl/ils_mmse_gram.sv
+rtl/ils_mmse_inv.sv
+rtl/ils_mmse_weight.sv
+rtl/ils_mmse_apply.sv
+rtl/ils_mmse_csr.sv
+rtl/ils_mmse.sv
