@@ -5,7 +5,8 @@
 module ils_mmse
   import ils_mmse_pkg::*;
 #(
-  parameter bit HBUF_MACRO = 1'b1
+  parameter bit          HBUF_MACRO = 1'b1,
+  parameter int unsigned APPLY_ROWS = 16
 ) (
   input logic clk,
   input logic rst_n,
@@ -257,7 +258,9 @@ module ils_mmse
     .weight_apply_set         (weight_apply_set)
   );
 
-  ils_mmse_apply u_apply (
+  ils_mmse_apply #(
+    .ARRAY_ROWS(APPLY_ROWS)
+  ) u_apply (
     .clk                      (clk),
     .rst_n                    (rst_sync_n),
     .weight_apply_we          (weight_apply_we),

@@ -35,6 +35,7 @@ UNIT_TOP_permute        := ils_permute
 UNIT_TOP_permute4       := ils_permute
 UNIT_TOP_lsu            := ils_lsu
 UNIT_TOP_dmem           := ils_dmem
+UNIT_TOP_mmse           := ils_mmse
 
 UNIT_PARAMS_            := $(LARGE_PARAMS)
 UNIT_PARAMS_bank_arb    := LANES 16 DMEM_WORDS 1024
@@ -52,10 +53,14 @@ UNIT_PARAMS_permute     := LANES 16
 UNIT_PARAMS_permute4    := LANES 4
 UNIT_PARAMS_lsu         := DMEM_WORDS 1024
 UNIT_PARAMS_dmem        := DMEM_WORDS 1024 USE_MACRO 1
+# Four rows of the MMSE apply array keep its logic depth at a size that
+# synthesizes on one machine. The weight banks and every other unit are full.
+UNIT_PARAMS_mmse        := HBUF_MACRO 1 APPLY_ROWS 4
 
 UNIT_MACROS_            := fakeram7_256x32 fakeram_256x128
 UNIT_MACROS_pmem        := fakeram_256x128
 UNIT_MACROS_dmem        := fakeram7_256x32
+UNIT_MACROS_mmse        := fakeram7_64x256
 
 # Blocks with macros start emptier, so the rows beside the macros stay usable.
 # Blocks with wide ports are sized by their pins, because the die edge must
@@ -80,7 +85,9 @@ export PLATFORM           = asap7
 export DESIGN_NAME        = $(UNIT_TOP_$(UNIT))
 export DESIGN_NICKNAME    = $(if $(UNIT),ils_$(UNIT),ils_vdsp)
 
-export VERILOG_FILES      = $(addprefix $(REPO_DIR)/,$(shell grep -v '^\s*$$' $(REPO_DIR)/rtl/ils_vdsp.f))
+# The MMSE detector and its units have their own file list.
+FILE_LIST                 = $(if $(filter mmse%,$(UNIT)),ils_mmse.f,ils_vdsp.f)
+export VERILOG_FILES      = $(addprefix $(REPO_DIR)/,$(shell grep -v '^\s*$$' $(REPO_DIR)/rtl/$(FILE_LIST)))
 export SDC_FILE           = $(SYN_DIR)/constraint.sdc
 
 export VERILOG_TOP_PARAMS = $(UNIT_PARAMS_$(UNIT))
@@ -100,6 +107,10 @@ export ADDER_MAP_FILE     =
 ifeq ($(UNIT),)
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/share_lanes.tcl
+endif
+# The MMSE detector keeps its units, so cells and paths are reported by unit.
+ifeq ($(UNIT),mmse)
+export SYNTH_HIERARCHICAL = 1
 endif
 
 # Other jobs share the machine, so synthesis takes at most four cores.

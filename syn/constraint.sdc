@@ -72,8 +72,8 @@ if { $design_name eq "ils_fetch" } {
 # Exceptions
 # -----------------------------------------------------------------------------
 
-# The core reset is asynchronous and is released through ils_rst_sync. A unit
-# receives the synchronized reset from a flop, so its rst_n is timed.
-if { $design_name eq "ils_vdsp" } {
+# The block reset is asynchronous and is released through ils_rst_sync. A
+# unit receives the synchronized reset from a flop, so its rst_n is timed.
+if { $design_name eq "ils_vdsp" || $design_name eq "ils_mmse" } {
   set_false_path -from [get_ports rst_n]
 }

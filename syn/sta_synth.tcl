@@ -21,8 +21,14 @@ suppress_msg 1212
 foreach lib $::env(SYNTH_LIB_FILES) {
   read_liberty $lib
 }
+# SYNTH_TOP picks the block, the core by default
+set top ils_vdsp
+if { [info exists ::env(SYNTH_TOP)] && $::env(SYNTH_TOP) ne "" } {
+  set top $::env(SYNTH_TOP)
+}
+
 read_verilog $::env(SYNTH_NETLIST)
-link_design ils_vdsp
+link_design $top
 read_sdc $::env(SYNTH_SDC)
 
 # Before placement the synchronized reset (rst_sync_n) is one unbuffered net
@@ -46,7 +52,7 @@ if { [file size $report_dir/check_setup.rpt] > 0 } {
 # Patterns match pin names (u_lane/...) and module names from synthesis
 # (ils_fma$ils_vdsp.g_lane[0].u_lane.g_slot[0]...). First match wins, so
 # the units inside the lane come before the lane.
-set unit_rules {
+set core_rules {
   fma      {u_lane[./].*u_fma}
   cmac     {u_lane[./].*u_cmac}
   sfu      {u_lane[./].*u_sfu}
@@ -60,6 +66,16 @@ set unit_rules {
   bank_arb {(^|[./$])u_bank_arb([./]|$)}
   csr      {(^|[./$])(u_csr|u_debug)([./]|$)}
 }
+set mmse_rules {
+  chan     {(^|[./$])u_chan([./]|$)}
+  hbuf     {(^|[./$])u_hbuf([./]|$)}
+  gram     {(^|[./$])u_gram([./]|$)}
+  inv      {(^|[./$])u_inv([./]|$)}
+  weight   {(^|[./$])u_weight([./]|$)}
+  apply    {(^|[./$])u_apply([./]|$)}
+  csr      {(^|[./$])u_csr([./]|$)}
+}
+set unit_rules [expr {$top eq "ils_mmse" ? $mmse_rules : $core_rules}]
 set units [concat [dict keys $unit_rules] top]
 
 proc unit_of { name } {
@@ -189,7 +205,7 @@ while { [gets $stat line] >= 0 } {
   }
 }
 close $stat
-if { [dict get $unit_cells lane] == 0 } {
+if { $top eq "ils_vdsp" && [dict get $unit_cells lane] == 0 } {
   error "sta_synth: no ils_lane module in $::env(SYNTH_STAT)"
 }
 
@@ -204,7 +220,11 @@ puts $summary [format "Total negative slack  %9.1f ps" [total_negative_slack -ma
 puts $summary ""
 
 # lane units count once, for one of the identical lanes
-puts $summary "Cells per unit, lane units for one lane, memory macros included"
+if { $top eq "ils_vdsp" } {
+  puts $summary "Cells per unit, lane units for one lane, memory macros included"
+} else {
+  puts $summary "Cells per unit, memory macros included"
+}
 puts $summary [format "%-8s %9s" unit cells]
 foreach unit $units {
   puts $summary [format "%-8s %9d" $unit [dict get $unit_cells $unit]]
