@@ -261,8 +261,8 @@ from zero, and sat16(v) limits an integer to -32768 to 32767.
 6.2 Gram
 --------
 
-With K' = K for a legal descriptor, K' = 0 for ``K`` = 0 and K' = 16 for
-``K`` above 16, the matrix A is formed as follows, upper triangle only
+With K' = K for ``K`` from 1 to 16 (also in an illegal descriptor),
+K' = 0 for ``K`` = 0 and K' = 16 for ``K`` above 16, the matrix A is formed as follows, upper triangle only
 (i <= j).
 
 - For i <= j < K': G_ij = sum over m of conj(h_mi) · h_mj, computed exactly
@@ -462,8 +462,8 @@ The AXI4-Lite registers are 32 bits wide at the offsets below, and address
 bits [1:0] are ignored. A write must set all four bits of ``wstrb``. A write
 with any other strobe answers SLVERR and changes nothing. A write to a
 read-only register answers OKAY and changes nothing. An access to an offset
-not listed answers DECERR, and such a read returns zero. Unused bits read as
-zero.
+not listed answers DECERR whatever its strobes, and such a read returns zero.
+Unused bits read as zero.
 
 .. table:: AXI4-Lite registers
 
@@ -494,7 +494,8 @@ record of the sets accepted so far has been sent.
 ----------
 
 After reset ``ENABLE`` is clear and ``s_axis_chan`` accepts no descriptor
-beat. While ``ENABLE`` is clear the channel stream accepts no new descriptor,
+beat. Every write to ``CONTROL`` loads ``ENABLE`` from bit 0, so a write that
+clears the counters of a running block sets both bits. While ``ENABLE`` is clear the channel stream accepts no new descriptor,
 and sets in flight, including a channel packet under way, finish. The sample
 stream is not gated by ``ENABLE``.
 

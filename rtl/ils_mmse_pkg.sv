@@ -2,6 +2,8 @@
 // ils_mmse_pkg.sv : MMSE detector and precoder types and constants
 // =============================================================================
 
+// Software-visible constants are listed whether or not the RTL reads them
+/* verilator lint_off UNUSEDPARAM */
 package ils_mmse_pkg;
 
   // ===========================================================================
@@ -198,3 +200,4 @@ package ils_mmse_pkg;
   localparam logic [1:0] RESP_DECERR = 2'b11;
 
 endpackage
+/* verilator lint_on UNUSEDPARAM */
