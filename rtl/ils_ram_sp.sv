@@ -19,8 +19,9 @@ module ils_ram_sp #(
 
   localparam bit MACRO_256X32 = (DEPTH == 256) && (WIDTH == 32);
   localparam bit MACRO_256X128 = (DEPTH == 256) && (WIDTH == 128);
+  localparam bit MACRO_64X256 = (DEPTH == 64) && (WIDTH >= 256) && (WIDTH % 256 == 0);
 
-  if (USE_MACRO && !MACRO_256X32 && !MACRO_256X128) begin : g_no_macro
+  if (USE_MACRO && !MACRO_256X32 && !MACRO_256X128 && !MACRO_64X256) begin : g_no_macro
     $error("ils_ram_sp: no ASAP7 macro for %0d x %0d", DEPTH, WIDTH);
   end
 
@@ -48,6 +49,18 @@ module ils_ram_sp #(
       .wd_in  (wdata),
       .rd_out (rdata)
     );
+  end else if (USE_MACRO && MACRO_64X256) begin : g_64x256
+    // macros side by side, one per 256-bit slice
+    for (genvar part = 0; part < WIDTH / 256; part++) begin : g_part
+      fakeram7_64x256 u_macro (
+        .clk    (clk),
+        .ce_in  (en),
+        .we_in  (we),
+        .addr_in(addr),
+        .wd_in  (wdata[part*256+:256]),
+        .rd_out (rdata[part*256+:256])
+      );
+    end
   end else begin : g_flops
     logic [WIDTH-1:0] mem_q[DEPTH];
 
