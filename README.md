@@ -132,26 +132,29 @@ figures above assume a host that keeps up.
 `make synth-timing` synthesizes the large build with the flow, keeping the
 lane hierarchy with one lane module shared by the 16 lane instances, and
 times the netlist at the slow corner before placement against the 2.5 ns
-clock. The whole core has 3,773,269 cells and meets the clock, with a worst
-setup slack of +188.1 ps and no negative slack. The run took 55 minutes of
-synthesis and 8.5 minutes of timing. The table below gives the cells of
-each unit (the lane units for one lane, so the core holds 16 of each) and
-its worst path.
+clock. On the current RTL, with the program memory launching its macro
+inputs from falling-edge flops, the whole core has 3,755,883 cells and meets
+the clock, with a worst setup slack of +269.3 ps and no negative slack. The
+half-cycle path from the fetch request to the falling-edge flops of the
+program memory has +816.7 ps (the fetch row below). The run took 52
+minutes of synthesis and 12 minutes of timing on a machine shared with
+other jobs. The table below gives the cells of each unit (the lane units
+for one lane, so the core holds 16 of each) and its worst path.
 
 | Unit | Cells | Worst setup slack | Logic levels | Worst path |
 |------|-------|-------------------|--------------|------------|
-| Complex MAC FMAs (24 per lane) | 139,590 | +518.3 ps | 39 | operand control to the FMA partial product |
-| Complex MAC control | 7,504 | +1,786.7 ps | 12 | slot 1 write-back to the MAC operand |
-| Special-function unit | 32,950 | +956.1 ps | 37 | slot 1 write-back to the Newton step |
-| Vector register file | 29,940 | +1,929.4 ps | 10 | write-back to the register array |
-| Load-store datapath and data memory | 3,782 | +1,838.8 ps | 14 | write-back to the load-store address stage |
-| Lane glue | 7,255 | +2,078.1 ps | 7 | compute valid to the slot 1 write-back |
-| Decode and issue | 29,736 | +188.1 ps | 48 | head bundle through the zero-count flag into the address registers |
-| Fetch and program memory | 11,918 | +1,051.1 ps | 30 | program memory bank select to the fetch program counter |
+| Complex MAC FMAs (24 per lane) | 138,165 | +509.9 ps | 38 | operand control to the FMA partial product |
+| Complex MAC control | 7,504 | +1,798.5 ps | 13 | slot 1 write-back to the MAC operand |
+| Special-function unit | 33,149 | +1,023.8 ps | 34 | slot 1 write-back to the Newton step |
+| Vector register file | 29,943 | +1,955.3 ps | 10 | write-back to the register array |
+| Load-store datapath and data memory | 3,782 | +1,857.0 ps | 14 | write-back to the load-store address stage |
+| Lane glue | 7,250 | +2,078.1 ps | 7 | compute valid to the slot 1 write-back |
+| Decode and issue | 28,825 | +269.3 ps | 49 | head bundle through the zero-count flag into the address registers |
+| Fetch and program memory | 15,095 | +816.7 ps | 10 | fetch request to the falling-edge row flops of the program memory |
 | Permute and reduction | 152,248 | +1,383.1 ps | 23 | adder tree alignment to the sum stage |
-| AXI4 slave | 28,057 | +1,278.9 ps | 29 | read beat builder to the write address queue |
-| Sub-bank arbiter | 4,855 | +1,840.7 ps | 14 | write beat sub-bank to the lane write mask |
-| Register block | 9,889 | +532.6 ps | 41 | issue valid to the semaphore update |
+| AXI4 slave | 28,054 | +1,277.9 ps | 28 | write beat builder to the burst counter |
+| Sub-bank arbiter | 4,854 | +1,861.4 ps | 14 | write beat sub-bank to the lane write mask |
+| Register block | 9,889 | +485.7 ps | 43 | issue valid to the semaphore update |
 | Top level | 230 | +2,370.8 ps | 1 | reset synchronizer |
 
 ### Layout
@@ -246,10 +249,8 @@ or a feature not yet built.
   allows.
 - Layout and synthesis: each unit run assumes 30 % of the cycle outside
   the unit on every port (70 % on the fetch request to the program memory).
-  Paths between units are timed only by `make synth-timing`, whose figures
-  above come from the RTL before the program memory launched its macro
-  inputs on the falling edge. That run takes about an hour and over 8 GB
-  and was not repeated.
+  Paths between units are timed only by `make synth-timing`, before
+  placement.
 - The top-level testbench drives a falling edge on the port reset, but a
   reset synchronizer flop that starts at zero in simulation gives the units
   behind it no falling edge, so they reset only at the first clock edge.
