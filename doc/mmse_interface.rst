@@ -124,8 +124,10 @@ and must be zero.
    =========== ======================= ===================================================
 
 The descriptor is illegal when ``K`` is 0 or above 16, ``RES`` is 0 or above
-4,096, ``S2`` is NaN, infinite or below zero (-0 is zero and legal), or a
-reserved bit is set. Section 8 gives the outcome.
+4,096, ``S2`` is NaN, infinite or below zero, or a reserved bit is set.
+Section 8 gives the outcome. An ``S2`` of -0 is legal and is taken as +0
+everywhere, so a zero-forcing set reports an SINR of +infinity with either
+sign.
 
 The SoC numbers sets consecutively modulo 2^16 and gives each set's sample
 packet the same number in TUSER. ``TAG`` is not interpreted.
@@ -310,7 +312,7 @@ Per-layer values of detection, for k < K:
 
 - t_k = S2 · X_kk.re, mu_k = fma(-S2, X_kk.re, 1.0), value_k =
   rcp(t_k) + (-1.0), s_k = rcp(mu_k).
-- The layer is dropped when mu_k <= 2^-16 (0x37800000) or mu_k is NaN.
+- The layer is dropped when mu_k <= 2^-8 (0x3B800000) or mu_k is NaN.
 
 Per-layer values of precoding, for k < K:
 
@@ -320,7 +322,7 @@ Per-layer values of precoding, for k < K:
   written.
 - q_k = (q_k,0 + q_k,1) + (q_k,2 + q_k,3).
 - n_k = fma(-S2, q_k, X_kk.re), the squared norm ||w_k||^2.
-- The layer is dropped when n_k <= 2^-16 · X_kk.re (the product rounded to
+- The layer is dropped when n_k <= 2^-8 · X_kk.re (the product rounded to
   binary32) or n_k is NaN. Otherwise s_k = rsq(n_k) and value_k = s_k.
 
 A dropped layer and every layer k >= K has s_k = +0 and value_k = +0, and its

@@ -196,10 +196,13 @@ module ils_mmse_chan
     desc_beat.k        = beat_q[DESC_K_LSB+:K_W];
     desc_beat.re_count = beat_q[DESC_RE_LSB+:RE_W];
     desc_beat.s2       = beat_q[DESC_S2_LSB+:32];
+    if (desc_beat.s2 == F32_NEG_ZERO) begin
+      desc_beat.s2 = F32_ZERO;
+    end
     desc_beat.shift    = beat_q[DESC_SHIFT_LSB+:SHIFT_W];
   end
 
-  // S2 of -0 is zero and legal
+  // S2 of -0 is taken as +0
   assign k_illegal    = desc_beat.k == '0 || desc_beat.k > K_MAX;
   assign re_illegal   = desc_beat.re_count == '0 || desc_beat.re_count > RE_LIMIT;
   assign s2_illegal   = &desc_beat.s2[30:23] || (desc_beat.s2[31] && |desc_beat.s2[30:0]);

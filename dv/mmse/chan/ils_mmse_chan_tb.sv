@@ -212,7 +212,7 @@ module ils_mmse_chan_tb;
     desc.k        = beat[36:32];
     desc.mode     = mode_e'(beat[40]);
     desc.re_count = beat[60:48];
-    desc.s2       = beat[95:64];
+    desc.s2       = (beat[95:64] == 32'h8000_0000) ? 32'h0 : beat[95:64];
     desc.shift    = beat[100:96];
     return desc;
   endfunction
