@@ -602,7 +602,9 @@ module ils_mmse_gram
   // ===========================================================================
 
   // Every real part passes the FMA as x * 1.0 + c, with c = S2 on a used
-  // diagonal and -0 elsewhere, which returns x unchanged.
+  // diagonal and -0 elsewhere, which returns x unchanged. The addend is
+  // selected a cycle early and enters the FMA add stage straight from a flop,
+  // because that stage has no room for the record select.
   logic                   valid_c5;
   logic                   valid_c6;
   logic                   valid_c7;
@@ -612,7 +614,6 @@ module ils_mmse_gram
   entry_ctrl_t            ctrl_c7;
   entry_ctrl_t            ctrl_c8;
   logic                   add_s2_c5;
-  logic                   add_s2_c6;
   logic            [31:0] imag_c5;
   logic            [31:0] imag_c6;
   logic            [31:0] imag_c7;
@@ -646,8 +647,8 @@ module ils_mmse_gram
     end
     if (valid_c5) begin
       ctrl_c6   <= ctrl_c5;
-      add_s2_c6 <= add_s2_c5;
       imag_c6   <= imag_c5;
+      addend_c6 <= add_s2_c5 ? record_q[ctrl_c5.tag].desc.s2 : F32_NEG_ZERO;
     end
     if (valid_c6) begin
       ctrl_c7 <= ctrl_c6;
@@ -658,8 +659,6 @@ module ils_mmse_gram
       imag_c8 <= imag_c7;
     end
   end
-
-  assign addend_c6 = add_s2_c6 ? record_q[ctrl_c6.tag].desc.s2 : F32_NEG_ZERO;
 
   ils_fma #(
     .FMT       (1'b0),
