@@ -1,0 +1,58 @@
+# =============================================================================
+# apply.mk : Apply unit test and lint targets
+# =============================================================================
+
+APPLY_BUILD   := $(BUILD)/mmse_apply
+APPLY_SEED    ?= 1
+
+APPLY_RTL     := rtl/ils_mmse_pkg.sv \
+                 rtl/ils_fifo.sv \
+                 rtl/ils_mmse_apply_row.sv \
+                 rtl/ils_mmse_apply_bank.sv \
+                 rtl/ils_mmse_apply_issue.sv \
+                 rtl/ils_mmse_apply_info.sv \
+                 rtl/ils_mmse_apply.sv
+APPLY_CHECKER := rtl/ils_mmse_apply_checker.sv
+APPLY_TB      := dv/mmse/apply/ils_mmse_apply_tb_pkg.sv \
+                 dv/mmse/apply/ils_mmse_apply_tb.sv
+APPLY_VLT     := dv/mmse/apply/lint.vlt
+
+APPLY_VFLAGS  := --binary --timing --assert -Wall \
+                 --x-assign unique --x-initial unique \
+                 --top-module ils_mmse_apply_tb -o Vils_mmse_apply_tb \
+                 --build-jobs 2 -CFLAGS -O1
+
+.PHONY: test-mmse-apply lint-mmse-apply
+
+lint-mmse-apply:
+	$(VERILATOR) --lint-only -Wall --top-module ils_mmse_apply $(APPLY_VLT) $(APPLY_RTL)
+	$(VERILATOR) --lint-only -Wall --top-module ils_mmse_apply -GARRAY_ROWS=4 $(APPLY_VLT) $(APPLY_RTL)
+	$(VERILATOR) --lint-only -Wall --top-module ils_mmse_apply $(APPLY_VLT) $(APPLY_RTL) \
+	  $(APPLY_CHECKER)
+	$(SLANG) --top ils_mmse_apply $(APPLY_RTL) $(APPLY_CHECKER) -Werror
+
+# The last line is the summary. A failed build, a crash or a failed assertion
+# counts as one more failure, since the testbench then never prints its own.
+test-mmse-apply: lint-mmse-apply
+	@mkdir -p $(APPLY_BUILD)
+	@$(VERILATOR) $(APPLY_VFLAGS) -Mdir $(APPLY_BUILD)/obj $(APPLY_VLT) \
+	  $(APPLY_RTL) $(APPLY_CHECKER) $(APPLY_TB) > $(APPLY_BUILD)/build.log 2>&1 \
+	  || { tail -n 40 $(APPLY_BUILD)/build.log; echo "test-mmse-apply: 0 passed, 1 failed"; exit 1; }
+	@status=0; \
+	$(APPLY_BUILD)/obj/Vils_mmse_apply_tb +seed=$(APPLY_SEED) +verilator+rand+reset+2 \
+	  +verilator+seed+$(APPLY_SEED) > $(APPLY_BUILD)/sim.log 2>&1 || status=$$?; \
+	grep -E '^FAIL|^  (got|expected)|Error|Assertion|^phase |^ties ' $(APPLY_BUILD)/sim.log | head -n 60; \
+	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(APPLY_BUILD)/sim.log | tail -n 1); \
+	passed=$$(echo "$$summary" | sed -n 's/^\([0-9]*\) passed.*/\1/p'); \
+	failed=$$(echo "$$summary" | sed -n 's/.* \([0-9]*\) failed$$/\1/p'); \
+	passed=$${passed:-0}; failed=$${failed:-0}; \
+	if [ $$status -ne 0 ] || [ -z "$$summary" ]; then \
+	  tail -n 20 $(APPLY_BUILD)/sim.log; \
+	  echo "simulation exited with status $$status"; \
+	  failed=$$((failed + 1)); \
+	fi; \
+	if grep -qE '%Error|Assertion failed' $(APPLY_BUILD)/sim.log; then failed=$$((failed + 1)); fi; \
+	echo "test-mmse-apply: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+MMSE_TESTS += test-mmse-apply
