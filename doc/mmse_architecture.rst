@@ -78,7 +78,9 @@ row r, column k holds the weight of antenna 16b+r and layer k).
 weight stage writes only while it is high and then commits the bank with
 ``weight_apply_commit_valid`` and the set record, exponents and latency. The
 commit takes the bank, so ready is low from the next cycle until the banks
-swap, and the weight stage writes nothing in the cycle of its commit.
+swap, and the weight stage writes nothing in the cycle of its commit. When
+no set is active, the banks swap at the commit itself and ready can stay
+high.
 
 2.4 Events
 ----------
@@ -87,3 +89,182 @@ The apply unit reports each cycle's condition of the interface specification
 section 9.3 (busy, stalled for weights, input or output), each RE taken and
 sent, each info record sent with the set's status, and each older sample
 packet dropped. Ingress reports each accepted descriptor.
+
+3 Inversion
+===========
+
+3.1 Datapath
+------------
+
+``ils_mmse_inv`` runs one static schedule for every set. A table of 571
+steps (``ils_mmse_inv_table``, written by
+``rtl/tables/gen_ils_mmse_inv_table.py``) issues in each step up to one
+operation to each of eight complex lanes and one to the special-function
+pipeline (``ils_sfu_newton``). A lane holds four ``ils_fma``, two inner and
+two outer as in the core's complex multiply-accumulate, so the unit has 32
+FMAs. The schedule is the same for both modes and every ``K``. Both modes'
+per-layer values are computed, and the mode selects one set of them.
+
+The operations are listed below. The operands a, c and acc are read from
+the entries, and a read can flip the signs of a (negate), of a.im
+(conjugate), of c.im and of acc.
+
+.. table:: Inversion operations
+
+   ========== ======================================================== ============================
+   Operation  Result                                                   Used for
+   ========== ======================================================== ============================
+   CMAC       cmac(acc, a, c) of the interface specification           updates of c, M, X, norms
+   FMA        fma(a.re, c.re, acc.re) and fma(a.im, c.re, acc.im)      scales, sums, layer values
+   RCP, RSQ   rcp or rsq of the real part of an entry                  r_l, rcp(t_k), rcp(mu_k),
+                                                                       rsq(n_k)
+   ========== ======================================================== ============================
+
+A norm step is a CMAC with c = conj(a), whose real part is
+fma(x.re, x.re, fma(x.im, x.im, q)). A scale by r_l or s_k is an FMA with
+acc = -0 in both parts. M_ij = -L_ij for i = j+1 is an FMA of -0 times 1.0
+plus -L_ij.
+
+The latencies that the schedule obeys are given below, counted from the
+step in which the operands are read.
+
+.. table:: Schedule latencies
+
+   =============================================== ======
+   Path                                            Cycles
+   =============================================== ======
+   lane result readable by a later step            8
+   accumulator forwarded from the own lane result  4
+   special-function result readable                11
+   row scale s_k after its inputs are readable     1
+   =============================================== ======
+
+A CMAC that continues a sum in the same lane exactly four steps later takes
+its accumulator from the lane's result register at the inner add stage.
+Every other operand is read from the entries.
+
+3.2 Entries and buffers
+-----------------------
+
+Every entry is a flop in ``ils_mmse_inv_file``, and nothing is reused
+within a set. The entries and buffers are listed below.
+
+.. table:: Inversion storage
+
+   ====================== ======= ====== =============================================
+   Region                 Entries Bits   Contents
+   ====================== ======= ====== =============================================
+   A receive half         136     64     beats of A in arrival order
+   C                      136     64     c_ik, i >= k, updated in place
+   L, M, N                120     64     strictly lower entries each
+   X                      136     64     upper triangle, sums kept in place
+   r                      16      64     rcp(d_l) with imaginary part +0
+   per-layer              240     32     t, mu, rcp(t), SINR, rcp(mu), four partial
+                                         norms, three sums, n, 2^-8 X_kk, rsq(n)
+   B halves               2 x 256 64     rows of B and the set record per half
+   ====================== ======= ====== =============================================
+
+The entries are distributed over the lanes. Lane p owns rows p and 15-p of
+C, L, M and N, columns p and 15-p of X and the per-layer entries of layers
+p and 15-p, 109 entries per lane. Every operation runs in the lane that owns
+its result, so each entry is written by one lane, and r and the per-layer
+entries also by the special-function pipeline. A sum continues in the lane
+that holds it, so the accumulator is always an own entry.
+
+Each lane has three read ports (a, c, acc) and the special-function
+pipeline one, 25 in all. Each port is its own multiplexer, so reads never
+conflict, and it reaches only the entries its operations use, as listed
+below. A port's address comes from the table register, and the read data
+is registered before the first lane stage. A norm step takes c from the a
+read.
+
+.. table:: Read port reach
+
+   ================= ===== ================================================ =======
+   Port              Count Stored entries reached                           Entries
+   ================= ===== ================================================ =======
+   a                 8     own C, L and per-layer, all of M and X           318
+   acc               8     own C, L, M, X and per-layer                     94
+   c                 8     L, M, N and r                                    376
+   special function  1     C and per-layer                                  376
+   ================= ===== ================================================ =======
+
+The a, c and acc ports also reach the constants +0, -0, 1.0, -1.0, S2, -S2
+and 2^-8, and the c port the 16 row scales. The generator checks every
+read and write against this reach, and the bound checker asserts that no
+two lanes write one entry in one cycle.
+
+The A receive half is copied into C in the cycle in which a set starts,
+which frees it at once, so the receive half and C act as the two halves of
+the A buffer. A set starts when the receive half is full and the B half it
+will write is free. The B half is offered to the weight stage from the
+cycle after the last step, one row per beat, and is freed by the beat with
+``inv_weight_last``. At most three sets are inside the unit: one in the
+receive half and two owning the B halves, one of them possibly running.
+
+3.3 Schedule
+------------
+
+The generator lists the operations in the order of the interface
+specification, section 6.3, and derives each read's producer from that
+order. It then places the operations step by step, highest first by the
+longest latency path to the end of the set, and replays the result to check
+that every read sees its producer. Each c_ik therefore still receives its
+updates in increasing l, and each sum of M, X and the norms keeps its
+order. The phases overlap as shown below.
+
+.. table:: Schedule phases
+
+   ============================== =============================== ===========
+   Phase                          Operations                      Steps
+   ============================== =============================== ===========
+   Pivots and L                   16 RCP, 120 FMA                 0 to 405
+   Updates of c                   680 CMAC                        19 to 397
+   Inverse of L                   560 CMAC, 15 FMA                34 to 412
+   Scaled columns N               120 FMA                         42 to 430
+   X = M^H N                      816 CMAC                        12 to 471
+   Per-layer values, both modes   256 CMAC, 128 FMA, 48 RCP/RSQ   433 to 527
+   Row scale B = S X              256 FMA                         524 to 562
+   Drain                                                          563 to 570
+   ============================== =============================== ===========
+
+The pivot chain sets the length. One pivot step is the reciprocal of d_l
+(11 cycles), the scale L_(l+1)l (8) and the update of c_(l+1)(l+1) (8), so
+the pivots issue every 27 steps and the last at step 405. X_ik then needs
+its last term with N_15,k, and precoding adds the norms, n_k and rsq(n_k)
+before the row scale. The lanes carry 2,951 operations in 571 steps, 65 %
+of their issue slots. Placing each operation in the lane that owns its
+result costs 13 steps against a free choice of lane.
+
+3.4 Cycle counts
+----------------
+
+The counts below were measured with the smoke testbench and streams that
+never stall.
+
+.. table:: Inversion cycle counts
+
+   ====================================================== ======
+   Quantity                                               Cycles
+   ====================================================== ======
+   A beats                                                136
+   start, copy of A into C                                1
+   schedule                                               571
+   B rows                                                 16
+   first A beat taken to last B row offered, idle unit    723
+   interval between sets, inversion saturated             572
+   ====================================================== ======
+
+3.5 Failure and layer values
+----------------------------
+
+The pivot test (a positive normal d_l) is made on the operand of each pivot
+reciprocal. Each final X entry (with the imaginary part of a diagonal entry
+set to +0) and each B entry is tested for infinity and NaN as it is
+written. The drop decisions, values and row scales are combinational in the
+per-layer entries, and the scales are registered for the row-scale reads.
+After the last step the set record is stored with its B half, with
+``INV_FAILED`` set on a failure of a set whose descriptor is legal and
+``LAYER_DROPPED`` set when the dropped mask is nonzero. A set that failed
+or has ``DESC_ILLEGAL`` has its rows sent as zeros and its values and mask
+cleared.

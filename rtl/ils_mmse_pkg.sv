@@ -55,7 +55,7 @@ package ils_mmse_pkg;
   localparam logic [31:0] F32_NEG_ZERO = 32'h8000_0000;
   localparam logic [31:0] F32_ONE = 32'h3F80_0000;
   localparam logic [31:0] F32_NEG_ONE = 32'hBF80_0000;
-  localparam logic [31:0] F32_WEAK = 32'h3780_0000;
+  localparam logic [31:0] F32_WEAK = 32'h3B80_0000;
 
   localparam logic signed [EXP_W-1:0] EXP_MIN = -8'sd64;
   localparam logic signed [EXP_W-1:0] EXP_MAX = 8'sd63;
