@@ -127,3 +127,45 @@ layout of the program memory. They are handled the same way.
      - high
      - The enable, write enable, row address and write data of every macro are launched from flops beside the macro on the falling edge, half a cycle before the macro samples them, which covers the clock skew of about 200 ps and the 50 ps hold without hold buffers. The request is still formed in the cycle before the macro samples it. The fetch unit must now deliver it within 30 % of the cycle, because the bank decode must settle in the 500 ps that remain before the falling edge.
      - ``test-fetch``, ``test-top-small`` pmem_strobes, pmem_running, reset_traffic, reset_burst, random programs, with ``a_macro_en``, ``a_macro_we``, ``a_macro_addr`` and ``a_macro_wdata`` in ``ils_fetch_pmem_checker``, which check that every macro samples the request of the cycle that ends at its clock edge. ``make pnr UNIT=pmem`` for the macro hold, clean with +56.6 ps hold and +217.3 ps setup slack at the slow corner.
+
+2 MMSE detector and precoder
+============================
+
+The plan of the MMSE detector and precoder was reviewed before its RTL in
+the same way, from the requirements and the plan alone. Its findings are
+numbered M1 to M5.
+
+.. list-table:: Review findings of the MMSE detector and precoder
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - The precoding bank swap corrupted the last RE of every precoding set. The last RE's one input beat meets tiles 0 to 3 in four consecutive cycles, but the banks swapped when that beat was taken, so antennas 16 to 63 of the last RE used the next set's weights.
+     - high
+     - The swap follows the array's last weight read of the set (the fourth tile pass of the last RE in precoding). The stream depth rule is stated from the same event.
+     - ``test-mmse-top`` m1_precode (back-to-back precoding sets and precoding followed by detection with the next weights committed early, every output beat compared with the model), ``test-mmse-apply`` bank swap cases, and the swap assertion of ``ils_mmse_apply_checker``
+   * - M2
+     - A lost TLAST misaligned the two input streams for good. A channel packet whose TLAST was missing dropped the next set's descriptor and channel beats, and from then on every sample packet was computed with the following set's weights, unflagged, and the stream ended in a hang. A lost sample TLAST did the mirror image.
+     - medium
+     - Sets carry a consecutive 16-bit sequence number in the descriptor and in TUSER of every sample beat. An older sample packet is dropped, and a newer one closes the expected set with no RE and a flagged record. A reset loses every set in flight and the SoC restarts both streams.
+     - ``test-mmse-top`` chan_tlast, sample_tlast, sample_seq and reset_traffic, each followed by good sets that must match the model, ``test-mmse-chan`` and ``test-mmse-apply`` framing cases
+   * - M3
+     - The inversion budget was off by a factor of two. 2,100 complex multiply-adds are 8,400 FMA operations (9,400 with the norms and the row scale), so 16 FMAs at 50 % use need about 1,180 cycles per set, which misses the 1,024-cycle cadence and the 90 % target for 256-RE sets.
+     - medium
+     - The inversion has 32 binary32 FMAs in eight complex lanes and a static schedule of 571 steps, given in the Ilsan-MMSE Architecture, section 3.
+     - ``test-mmse-inv`` (cycles per set with sets back to back), ``test-mmse-perf`` perf_b2b (256-RE sets at 90 % apply utilization)
+   * - M4
+     - The 4,096-cycle latency target failed in the plan's own throughput test. With 288-RE sets a set queues behind four apply periods, so its weights are ready about 4,500 cycles after its last channel beat, and nothing measured the figure.
+     - medium
+     - The target is for a set entering an idle block, at most 3,072 cycles, read from the ``LATENCY`` field of the info record. The wait under load is stated and is not a target.
+     - ``test-mmse-perf`` perf_latency, in each mode
+   * - M5
+     - The Gram accumulator was one bit short. With every channel coefficient 0x80008000 and K = 1 the diagonal sum is 2^37, which wrapped a 37-bit-plus-sign accumulator to a negative pivot, and a well-conditioned set was zeroed.
+     - low
+     - Gram sums are 38 bits plus sign, and the detection sums of the apply unit have the same width.
+     - ``test-mmse-gram`` (every coefficient 0x80008000 with K = 1 and K = 16), ``test-mmse-top`` m5_extremes, ``test-mmse-model``

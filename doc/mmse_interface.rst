@@ -124,8 +124,11 @@ and must be zero.
    =========== ======================= ===================================================
 
 The descriptor is illegal when ``K`` is 0 or above 16, ``RES`` is 0 or above
-4,096, ``S2`` is NaN, infinite or below zero, or a reserved bit is set.
-Section 8 gives the outcome. An ``S2`` of -0 is legal and is taken as +0
+4,096, ``S2`` is NaN, infinite, below zero or at least 2^60, or a reserved
+bit is set. Section 8 gives the outcome. The bound on ``S2`` lies far above
+any noise level of Q15 samples (the Gram diagonal is below 2^38), and it
+keeps the squared entries of the precoding norm of section 6.3 clear of
+underflow. An ``S2`` of -0 is legal and is taken as +0
 everywhere, so a zero-forcing set reports an SINR of +infinity with either
 sign.
 

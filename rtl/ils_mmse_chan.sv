@@ -37,6 +37,8 @@ module ils_mmse_chan
   localparam logic [ROW_W-1:0] LAST_ROW = ROW_W'(ANTENNAS - 1);
   localparam logic [K_W-1:0] K_MAX = K_W'(LAYERS);
   localparam logic [RE_W-1:0] RE_LIMIT = RE_W'(RE_MAX);
+  // biased exponent of 2^60, the first illegal S2
+  localparam logic [7:0] S2_EXP_LIMIT = 8'd187;
 
   typedef enum logic [1:0] {
     STATE_DESC,
@@ -199,13 +201,13 @@ module ils_mmse_chan
     if (desc_beat.s2 == F32_NEG_ZERO) begin
       desc_beat.s2 = F32_ZERO;
     end
-    desc_beat.shift    = beat_q[DESC_SHIFT_LSB+:SHIFT_W];
+    desc_beat.shift = beat_q[DESC_SHIFT_LSB+:SHIFT_W];
   end
 
   // S2 of -0 is taken as +0
-  assign k_illegal    = desc_beat.k == '0 || desc_beat.k > K_MAX;
-  assign re_illegal   = desc_beat.re_count == '0 || desc_beat.re_count > RE_LIMIT;
-  assign s2_illegal   = &desc_beat.s2[30:23] || (desc_beat.s2[31] && |desc_beat.s2[30:0]);
+  assign k_illegal = desc_beat.k == '0 || desc_beat.k > K_MAX;
+  assign re_illegal = desc_beat.re_count == '0 || desc_beat.re_count > RE_LIMIT;
+  assign s2_illegal   = desc_beat.s2[30:23] >= S2_EXP_LIMIT || (desc_beat.s2[31] && |desc_beat.s2[30:0]);
   assign reserved_set = |(beat_q & DESC_RESERVED);
 
   // ===========================================================================

@@ -185,7 +185,7 @@ module ils_mmse_chan_tb;
     res    = beat[60:48];
     s2     = beat[95:64];
     // NaN and infinity have an all-ones exponent, and -0 is legal
-    s2_bad = (s2[30:23] == 8'hFF) || (s2[31] && s2[30:0] != '0);
+    s2_bad = (s2[30:23] >= 8'd187) || (s2[31] && s2[30:0] != '0);
     return k == 0 || k > 16 || res == 0 || res > 4096 || s2_bad || (beat & ~field_mask()) != '0;
   endfunction
 

@@ -118,7 +118,7 @@ def main():
         # noise far above the channel, where the precoding norms underflow
         for mode in (0, 1):
             h = channel(rng, 6, 3.0, 20000.0)
-            writer.h_case(mode, 6, f32_bits(1e30), 0, "s2_extreme", h)
+            writer.h_case(mode, 6, f32_bits(2.0 ** 59), 0, "s2_extreme", h)
 
         # zero and near-zero layers
         for mode in (0, 1):

@@ -240,6 +240,7 @@ package ils_mmse_model_pkg;
     if (k == 0 || k > 16) return 1'b1;
     if (res == 0 || res > 4096) return 1'b1;
     if (!f_is_finite(s2)) return 1'b1;
+    if (s2[30:23] >= 8'd187) return 1'b1;
     if (s2[31] && s2[30:0] != 0) return 1'b1;
     return (desc & ~DESC_FIELDS) != 0;
   endfunction
