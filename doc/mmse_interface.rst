@@ -380,7 +380,9 @@ value above). For each RE the block computes the exact complex sums
 - detection, layer k: S_k = sum over m = 0 to 63 of Q_km · y_m,
 - precoding, antenna m: S_m = sum over k = 0 to 15 of P_mk · s_k,
 
-with 16-bit by 16-bit products. Detection sums fit in 38 bits plus sign. The
+with 16-bit by 16-bit products. Detection sums fit in 38 bits plus sign. With
+H, y and s read as Q15 fractions, a detection output is the layer estimate
+and a precoding output the antenna sample, each in Q15 scaled by 2^SHIFT. The
 output component is sat16(rnd(S · 2^(e + SHIFT))), where e is e_k of the
 layer in detection and -15 in precoding, applied to the real and imaginary
 parts separately. In precoding the symbols of layers at or above K meet zero
@@ -452,10 +454,13 @@ cases are listed below.
    ========================================= ==================================================================
 
 Sample packets are paired with sets by sequence number. When the apply unit
-has a set's weights and the first beat of a packet arrives, the difference
+has a set's weights and the first beat of a packet is offered (TVALID high),
+the difference
 d = (TUSER - SEQ) modulo 2^16 is taken as a signed 16-bit number. A packet
 with d = 0 belongs to the set, d < 0 is older and d > 0 is newer. A packet
-whose first beat arrives while no set has weights waits for one.
+whose first beat is offered while no set has weights waits for one. A set
+closed by a newer packet sends its info record without waiting for that
+packet's first beat to be taken.
 
 9 Registers
 ===========

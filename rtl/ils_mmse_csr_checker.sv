@@ -58,9 +58,12 @@ module ils_mmse_csr_checker
   // Reset
   // ===========================================================================
 
+  // The reset checks start at the second clock. A synchronized reset that
+  // is already low at power-up gives the flops behind it no edge, so the
+  // simulator resets them only at the first clock.
   a_reset_quiet :
   assert property (@(posedge clk)
-    !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready
+    ##1 !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready
                && !s_axil_bvalid && !s_axil_rvalid && !irq)
   else $error("ils_mmse_csr: ready, valid or irq high in reset");
 

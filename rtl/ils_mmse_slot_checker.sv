@@ -73,9 +73,12 @@ module ils_mmse_slot_checker
   // Reset
   // ===========================================================================
 
+  // The reset checks start at the second clock. A synchronized reset that
+  // is already low at power-up gives the flops behind it no edge, so the
+  // simulator resets them only at the first clock.
   a_reset_quiet :
   assert property (@(posedge clk)
-    !rst_n |-> !s_axis_chan_tready && !chan_gram_valid && !hbuf_chan_free_valid && !chan_hbuf_take)
+    ##1 !rst_n |-> !s_axis_chan_tready && !chan_gram_valid && !hbuf_chan_free_valid && !chan_hbuf_take)
   else $error("ils_mmse_hbuf: slot offer, take or record valid in reset");
 
   // ===========================================================================

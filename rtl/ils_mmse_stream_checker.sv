@@ -33,14 +33,17 @@ module ils_mmse_stream_checker #(
   // Reset
   // ===========================================================================
 
-  // The block drives TVALID of its outputs and TREADY of its inputs.
+  // The block drives TVALID of its outputs and TREADY of its inputs. The
+  // reset checks start at the second clock. A synchronized reset that
+  // is already low at power-up gives the flops behind it no edge, so the
+  // simulator resets them only at the first clock.
   if (OUTBOUND) begin : g_outbound
     a_reset_quiet :
-    assert property (@(posedge clk) !rst_n |-> !tvalid)
+    assert property (@(posedge clk) ##1 !rst_n |-> !tvalid)
     else $error("%s: TVALID high in reset", NAME);
   end else begin : g_inbound
     a_reset_quiet :
-    assert property (@(posedge clk) !rst_n |-> !tready)
+    assert property (@(posedge clk) ##1 !rst_n |-> !tready)
     else $error("%s: TREADY high in reset", NAME);
   end
 

@@ -69,7 +69,9 @@ LINT_FAILURE = re.compile(r"^FAIL lint\b")
 
 # Every build of a run is compiled once, so the generated C++ gets little
 # optimization. Command-line variables reach the make that Verilator starts.
-MAKE_VARIABLES = ["BUILD=build", "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+# MUTANT drops the unit lint that some targets run first, because a lint
+# failure is no kill.
+MAKE_VARIABLES = ["BUILD=build", "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1", "MUTANT=1"]
 
 # =============================================================================
 # Table

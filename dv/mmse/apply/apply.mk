@@ -33,7 +33,9 @@ lint-mmse-apply:
 
 # The last line is the summary. A failed build, a crash or a failed assertion
 # counts as one more failure, since the testbench then never prints its own.
-test-mmse-apply: lint-mmse-apply
+# A planted-fault run (MUTANT set) skips the unit lint, because a lint
+# failure is no kill.
+test-mmse-apply: $(if $(MUTANT),,lint-mmse-apply)
 	@mkdir -p $(APPLY_BUILD)
 	@$(VERILATOR) $(APPLY_VFLAGS) -Mdir $(APPLY_BUILD)/obj $(APPLY_VLT) \
 	  $(APPLY_RTL) $(APPLY_CHECKER) $(APPLY_TB) > $(APPLY_BUILD)/build.log 2>&1 \

@@ -29,7 +29,9 @@ lint-mmse-chan:
 
 # The last line is the summary. A failed build, a crash or a failed assertion
 # counts as one more failure, since the testbench then never prints its own.
-test-mmse-chan: lint-mmse-chan
+# A planted-fault run (MUTANT set) skips the unit lint, because a lint
+# failure is no kill.
+test-mmse-chan: $(if $(MUTANT),,lint-mmse-chan)
 	@mkdir -p $(CHAN_BUILD)
 	@$(VERILATOR) $(CHAN_VFLAGS) -Mdir $(CHAN_BUILD)/obj $(CHAN_VLT) \
 	  $(CHAN_RTL) $(CHAN_CHECKER) $(CHAN_TB) > $(CHAN_BUILD)/build.log 2>&1 \

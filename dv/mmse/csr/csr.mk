@@ -87,7 +87,9 @@ lint-mmse-csr:
 test-mmse-csr:
 	@mkdir -p $(MMSE_CSR_BUILD)
 	@passed=0; failed=0; \
-	if $(MAKE) --no-print-directory lint-mmse-csr > $(MMSE_CSR_BUILD)/lint.log 2>&1; then \
+	if [ -n "$(MUTANT)" ]; then \
+	  echo "lint: skipped in a planted-fault run"; \
+	elif $(MAKE) --no-print-directory lint-mmse-csr > $(MMSE_CSR_BUILD)/lint.log 2>&1; then \
 	  echo "lint: clean"; passed=$$((passed + 1)); \
 	else \
 	  echo "lint: failed, see $(MMSE_CSR_BUILD)/lint.log"; failed=$$((failed + 1)); \

@@ -33,7 +33,9 @@ lint-mmse-gram:
 # The last line is the summary. Each seed runs the whole sequence, and a
 # crash, a failed assertion or a missing summary counts as one more failure,
 # since the testbench then never prints its own.
-test-mmse-gram: lint-mmse-gram
+# A planted-fault run (MUTANT set) skips the unit lint, because a lint
+# failure is no kill.
+test-mmse-gram: $(if $(MUTANT),,lint-mmse-gram)
 	@mkdir -p $(GRAM_BUILD)
 	@$(VERILATOR) $(GRAM_VFLAGS) -Mdir $(GRAM_BUILD)/obj \
 	  $(GRAM_RTL) $(GRAM_CHECKER) $(GRAM_TB) > $(GRAM_BUILD)/build.log 2>&1 \
