@@ -109,8 +109,12 @@ export SYNTH_HIERARCHICAL = 1
 export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/share_lanes.tcl
 endif
 # The MMSE detector keeps its units, so cells and paths are reported by unit.
+# Its inversion entries, micro-op table, weight staging rows and output FIFO
+# are flop arrays or constants with more read ports than any macro offers,
+# so arrays past the 4,096-bit guard are allowed there and become flops.
 ifeq ($(UNIT),mmse)
 export SYNTH_HIERARCHICAL = 1
+export SYNTH_MEMORY_MAX_BITS = 524288
 endif
 
 # Other jobs share the machine, so synthesis takes at most four cores.
