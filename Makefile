@@ -72,7 +72,8 @@ MMSE_CHECKERS = $(filter %.sv,$(shell cat $(MMSE_CHECK_F) 2>/dev/null))
 .PHONY: lint-mmse lint-verilator-mmse lint-slang-mmse lint-checkers-verilator-mmse \
         lint-checkers-slang-mmse
 lint: lint-mmse
-lint-mmse: lint-verilator-mmse lint-slang-mmse lint-checkers-verilator-mmse lint-checkers-slang-mmse
+lint-mmse: lint-verilator-mmse lint-slang-mmse lint-checkers-verilator-mmse lint-checkers-slang-mmse \
+           check-mmse-inv-table
 
 lint-verilator-mmse:
 	$(VERILATOR) --lint-only -Wall --top-module $(MMSE_TOP) -f $(MMSE_F)
@@ -151,9 +152,10 @@ formal: $(FORMAL_TARGETS)
 	@echo "formal: $(words $(FORMAL_TARGETS)) proof targets passed"
 
 # The top-level builds take longest, so they start first.
-TESTS := test-top-large test-top-small test-model test-kernel-model test-stream-model test-cmac test-sfu \
-         test-permute test-axi test-fetch test-issue $(MMSE_TESTS)
-TEST_JOBS ?= 3
+TESTS := test-top-large test-top-small $(filter test-mmse-top,$(MMSE_TESTS)) \
+         test-model test-kernel-model test-stream-model test-cmac test-sfu \
+         test-permute test-axi test-fetch test-issue $(filter-out test-mmse-top,$(MMSE_TESTS))
+TEST_JOBS ?= 4
 
 # Each target runs to the end and leaves its verdict, so the summary names
 # every target even when several run at once.

@@ -45,12 +45,13 @@ import sys
 import time
 
 COLUMNS = ["id", "file", "line", "unit", "kind", "old", "new", "target", "operator", "waiver"]
-COPIED = ["rtl", "dv", "syn", "Makefile"]
+COPIED = ["rtl", "dv", "syn", "include", "Makefile"]
 MAX_WAIVERS = 2
 PROOF_TAG = "eqy:"
 EQY_DONE = re.compile(r"DONE \((PASS|FAIL|UNKNOWN|ERROR)\b")
 
-SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed$")
+# The count may follow the target name, as in "test-mmse-chan: 3 passed, 0 failed".
+SUMMARY = re.compile(r"^(?:[\w-]+: )?(\d+) passed, (\d+) failed$")
 
 # build failures: Verilator or the C++ compiler refused the copy
 BUILD_ERROR = re.compile(r"Exiting due to|\.(cpp|h):\d+:\d+: error:")

@@ -30,13 +30,15 @@ INV_SMOKE_VFLAGS := --binary --timing --assert -Wno-lint -Wno-style \
                     --top-module tb_inv_smoke -o tb_inv_smoke \
                     --build-jobs 2 -CFLAGS -O1
 
-.PHONY: test-mmse-inv-smoke lint-mmse-inv-smoke
+.PHONY: test-mmse-inv-smoke lint-mmse-inv-smoke check-mmse-inv-table
 
-# The committed table must match its generator.
-lint-mmse-inv-smoke:
+# The committed table must match its generator. make lint runs this check.
+check-mmse-inv-table:
 	@mkdir -p $(INV_SMOKE_BUILD)
 	$(or $(PYTHON),python3) $(INV_SMOKE_GEN) --out $(INV_SMOKE_BUILD)/ils_mmse_inv_table.sv
 	diff -q $(INV_SMOKE_BUILD)/ils_mmse_inv_table.sv rtl/ils_mmse_inv_table.sv
+
+lint-mmse-inv-smoke: check-mmse-inv-table
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM --top-module ils_mmse_inv $(INV_SMOKE_RTL) \
 	  $(INV_SMOKE_CHECK)
 	$(SLANG) --top ils_mmse_inv $(INV_SMOKE_RTL) $(INV_SMOKE_CHECK) -Werror
@@ -69,4 +71,5 @@ test-mmse-inv-smoke: lint-mmse-inv-smoke
 	echo "test-mmse-inv-smoke: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-MMSE_TESTS += test-mmse-inv-smoke
+# The smoke test runs by hand. CI runs the inversion testbench against the
+# reference model (test-mmse-inv), which covers the same cases and more.

@@ -294,7 +294,7 @@ def main():
         # the row scales cancel as mu_k or ||w_k||^2 / X_kk goes to zero
         kept = [drop_metric[layer] for layer in range(case.k) if not (case.dropped >> layer) & 1]
         margin = min(kept) if kept else 1.0
-        bound = 16.0 * EPS32 * max(cond, 1.0) / max(min(margin, 1.0), 2.0 ** -16)
+        bound = 16.0 * EPS32 * max(cond, 1.0) / max(min(margin, 1.0), 2.0 ** -8)
         worst_b = max(worst_b, b_err / bound)
         worst_v = max(worst_v, v_err / bound)
         checker.check(not case.failed, "%s: inversion failed" % name)
@@ -302,9 +302,9 @@ def main():
         checker.check(v_err <= bound, "%s: value error %.3g above %.3g (cond %.1f)" % (name, v_err, bound, cond))
         for layer in range(case.k):
             dropped = (case.dropped >> layer) & 1
-            if drop_metric[layer] > 2.0 ** -15:
+            if drop_metric[layer] > 2.0 ** -7:
                 checker.check(not dropped, "%s: layer %d dropped" % (name, layer))
-            elif drop_metric[layer] < 2.0 ** -17:
+            elif drop_metric[layer] < 2.0 ** -9:
                 checker.check(dropped, "%s: layer %d not dropped" % (name, layer))
         unused = all(b[i, j] == 0 for i in range(16) for j in range(16) if i >= case.k or j >= case.k)
         checker.check(unused, "%s: B has entries outside K" % name)

@@ -1,0 +1,137 @@
+=======================================
+Ilsan-MMSE Verification
+=======================================
+
+1 Reference model
+=================
+
+The block has one transaction-level reference model, the class
+``ils_mmse_model`` in ``dv/mmse/model/ils_mmse_model_pkg.sv``. It was written
+from the Ilsan-MMSE Interface Specification without reading the RTL. It takes
+every beat that the block accepts on the channel and sample streams, in
+order, and gives every output beat and info record that the block must send,
+bit for bit, together with the ERROR bits and the SETS, RES_IN and RES_OUT
+counts. Only the ``LATENCY`` field of the info record is not predicted. The
+binary32 operations use the fused multiply-add and the reciprocal functions of
+the core's reference model, which follow the Ilsan-VDSP Interface
+Specification, sections 7.1 and 14.
+
+The stage functions of the model (Gram, inversion, weights and the apply of
+one RE) also serve the inversion testbench. ``test-mmse-model`` checks the
+model against an independent Python implementation of the exact integer
+stages, against NumPy float64 for the inverse and the per-layer values, and
+on hand-computed cases (identity channel, K = 1, S2 = 0 with an SINR of
++infinity, every coefficient 0x80008000).
+
+2 Testbenches
+=============
+
+2.1 Unit testbenches
+--------------------
+
+Every unit except the top level has a testbench of its own, listed below.
+Each compares the unit bit for bit with a reference written from the
+specification, either the model or one written in the bench.
+
+.. table:: Unit testbenches
+
+   ===================== ======================= ===========================================================
+   Make target           Unit                    Reference and stimulus
+   ===================== ======================= ===========================================================
+   ``test-mmse-chan``    Ingress, channel buffer Stream reference in the bench. Every TLAST position from 0
+                                                 to 67 beats, each illegal descriptor field, ENABLE during a
+                                                 packet, Gram backpressure, slot release, resets in mid-packet
+   ``test-mmse-gram``    Gram                    Integer Gram and conversion in the bench. Every K, illegal K,
+                                                 special S2 values, every coefficient 0x80008000 with K = 1
+                                                 and K = 16, rounding ties, backpressure
+   ``test-mmse-inv``     Inversion               The model. 275 sets: condition numbers from 1 past pivot
+                                                 failure, every K, both modes, S2 = 0, weak and zero layers,
+                                                 illegal descriptors, non-finite inputs, gaps and back to back
+   ``test-mmse-weight``  Weight stage            Integer reference in the bench. Wide exponent spread, zero
+                                                 and subnormal rows, ties, saturation, commit timing
+   ``test-mmse-apply``   Apply unit              Integer reference in the bench. Ties, saturation, SHIFT
+                                                 extremes, every framing case, bank swap with the next set
+                                                 ready early, backpressure, a 4,096-RE set
+   ``test-mmse-csr``     Registers               Register model in the bench. Reset values, strobes, DECERR,
+                                                 W1C and CLEAR meetings, counter wrap, resets in mid-access,
+                                                 and six faults that the stream checker must stop on
+   ===================== ======================= ===========================================================
+
+``test-mmse-inv`` also prints the cycles per set and checks the accuracy of
+B and the per-layer values against NumPy float64 with
+``dv/mmse/inv/inv_accuracy.py``.
+
+2.2 Top-level testbench
+-----------------------
+
+The top-level testbench in ``dv/mmse/tb/`` drives every port of ``ils_mmse``
+with plain classes: an AXI4-Lite master, channel and sample packet sources
+with random gaps, and output and info sinks with random backpressure.
+Monitors give every accepted beat to the model, and a scoreboard compares
+every output beat and info record and, at quiescence, the registers. A cycle
+watchdog ends a run that stops making progress, and the design starts from
+random state. ``test-mmse-top`` runs the tests below, and ``test-mmse-perf``
+runs the target measurements.
+
+.. table:: Top-level tests
+
+   ================= ===================================================================================
+   Test              Contents
+   ================= ===================================================================================
+   ``random``        Random sets of both modes and every K, mode changes, S2 = 0, gaps and backpressure
+                     (seeds 1 to 6)
+   ``desc_illegal``  Each illegal descriptor field in turn, including S2 of 2^60 and above
+   ``chan_tlast``    Early and missing channel TLAST
+   ``sample_tlast``  Early and missing sample TLAST, in detection inside an RE
+   ``sample_seq``    Older packets (by 1, by 32,768 and random) and newer packets
+   ``inv_fail``      Equal channel columns with S2 = 0
+   ``weak_layer``    A zero or weak channel column with S2 above zero
+   ``saturation``    Large SHIFT values
+   ``disable``       ENABLE cleared with sets in flight
+   ``reset_traffic`` Reset in mid-traffic with the channel stream ahead (seeds 1 and 2)
+   ``first_cycle``   An access on every port in the first cycle after reset
+   ``m1_precode``    Back-to-back precoding sets and precoding then detection, next weights ready early
+   ``m5_extremes``   Every channel coefficient 0x80008000 with K = 1 and K = 16, extreme samples
+   ``registers``     ID, reset values, W1C, IRQ_ENABLE and ``irq``, CLEAR, DECERR and SLVERR
+   ``perf_slot``     The slot of 137 sets with streams that never stall, in each mode
+   ``perf_b2b``      Back-to-back sets of 256 REs, in each mode
+   ``perf_latency``  One set into an idle block, in each mode and at several K
+   ``accuracy``      Sets up to condition number 1,000 against NumPy float64
+                     (``dv/mmse/scripts/mmse_accuracy.py``)
+   ================= ===================================================================================
+
+Every error case is followed by at least five good sets that must match the
+model.
+
+2.3 Bound checkers
+------------------
+
+Every checker binds itself and runs in the unit testbench of its unit and in
+every top-level test. ``ils_mmse_stream_checker`` holds the AXI4-Stream rules
+of the four streams, ``ils_mmse_slot_checker`` the slot ownership of the
+channel buffer, and ``ils_mmse_gram_checker``, ``ils_mmse_inv_checker``,
+``ils_mmse_weight_checker``, ``ils_mmse_apply_checker`` and
+``ils_mmse_csr_checker`` the hand-overs, buffer ownership and invariants of
+their units. The apply checker asserts that the banks swap only after the
+last weight read of a set. The reset checks start at the second clock,
+because a synchronized reset that is low at power-up gives the flops behind
+it no edge in simulation.
+
+3 Planted faults
+================
+
+Rows m45 to m74 of the planted-fault table are the block's 30 faults, drawn
+once by ``dv/mutants/draw_mutants.py`` across the six units, 15 of them in
+control logic. Each row runs against the unit testbench of its unit, the
+shortest test that reaches it. A planted-fault run skips the lint that some
+unit targets run first, because a lint failure is no kill. ``make mutants``
+runs them with the core's rows.
+
+4 Not yet run
+=============
+
+Code coverage, the formal proofs and a gate-level run of the block are not
+yet in place. The smoke testbench of the inversion designer
+(``test-mmse-inv-smoke``) runs by hand only, because ``test-mmse-inv`` covers
+the same cases against the model. ``make lint`` checks that the committed
+micro-op table matches its generator.
