@@ -127,6 +127,12 @@ shortest test that reaches it. A planted-fault run skips the lint that some
 unit targets run first, because a lint failure is no kill. ``make mutants``
 runs them with the core's rows.
 
+Of the 30 rows, 29 are killed. Two of them (m46 and m49) stop a pipeline
+valid and are caught by the run watchdogs of the weight and Gram
+testbenches. m67 changes the reset value of the ingress row counter, which
+is read only after a descriptor has cleared it, and the eqy proof
+``dv/mutants/eqy/m67.eqy`` shows the changed unit equivalent at its ports.
+
 4 Not yet run
 =============
 

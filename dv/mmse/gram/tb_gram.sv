@@ -49,6 +49,17 @@ module tb_gram;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // A run that stops making progress ends as a failure.
+  localparam longint unsigned RUN_LIMIT = 2_000_000;
+
+  always @(posedge clk) begin
+    if (cycle == RUN_LIMIT) begin
+      $display("ERROR: watchdog, the run did not finish in %0d cycles", RUN_LIMIT);
+      $display("0 passed, 1 failed");
+      $finish;
+    end
+  end
+
   ils_mmse_gram u_gram (
     .clk            (clk),
     .rst_n          (rst_n),

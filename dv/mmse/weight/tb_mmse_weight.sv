@@ -26,6 +26,21 @@ module tb_mmse_weight;
     forever #5 clk = !clk;
   end
 
+  // A run that stops making progress ends as a failure.
+  localparam longint unsigned RUN_LIMIT = 5_000_000;
+  longint unsigned run_cycles;
+
+  initial run_cycles = 0;
+
+  always @(posedge clk) begin
+    run_cycles = run_cycles + 1;
+    if (run_cycles == RUN_LIMIT) begin
+      $display("ERROR: watchdog, the run did not finish in %0d cycles", RUN_LIMIT);
+      $display("0 passed, 1 failed");
+      $finish;
+    end
+  end
+
   // the reset needs an edge, so it starts released for a moment
   initial begin
     rst_n = 1'b1;
