@@ -46,13 +46,13 @@ The builds are selected by the top-level parameters of `ils_vdsp`.
 
 ## Repository
 
-| Folder     | Contents                                               |
-|------------|--------------------------------------------------------|
-| `rtl/`     | RTL, file lists `ils_vdsp.f` and `ils_vdsp_checkers.f` |
-| `dv/`      | Reference model, testbenches, test inputs, scripts     |
-| `doc/`     | Interface specification, architecture, design review   |
-| `include/` | C register header                                      |
-| `syn/`     | Synthesis configuration and constraints                |
+| Folder     | Contents                                                                |
+|------------|-------------------------------------------------------------------------|
+| `rtl/`     | RTL, file lists `ils_vdsp.f`, `ils_vdsp_checkers.f`, `ils_mmse.f` and `ils_mmse_checkers.f` |
+| `dv/`      | Reference models, testbenches, test inputs, scripts (`dv/mmse/` for the MMSE block) |
+| `doc/`     | Interface specifications, architecture, verification, design review     |
+| `include/` | C register headers                                                      |
+| `syn/`     | Synthesis configuration and constraints                                 |
 
 ## Build and test
 
@@ -61,8 +61,8 @@ eqy, Icarus Verilog, Python 3 with NumPy and softfloatpy, and the ASAP7
 platform of the OpenROAD flow scripts.
 
 ```
-make lint           # Verilator -Wall and slang on the large, small and two-lane builds,
-                    # on the design alone and with the bound checkers
+make lint           # Verilator -Wall and slang on the large, small and two-lane builds
+                    # and the MMSE block, on the design alone and with the bound checkers
 make elab           # Yosys elaboration with latch, loop and driver checks
 make test           # unit and top-level tests (COVERAGE=1 adds coverage collection)
 make coverage       # merged line, branch and test-plan coverage of rtl/
@@ -70,6 +70,7 @@ make formal         # SymbiYosys proofs on the two-lane build
 make mutants        # the whole planted-fault table
 make mutants-units  # the rows of the units with their own testbenches
 make synth-timing   # flow synthesis of the large build, timed before placement
+make synth-timing-mmse  # the same for the MMSE block, apply array at four rows
 make pnr            # layout unit by unit (UNIT=<unit> for one)
 make test-gates     # gate-level run of the small build in Icarus
 ```
@@ -111,14 +112,14 @@ the testbench host loads inputs and drains results through AXI4.
 | Cycles per inversion, small build, streaming kernel | 8.42 | 13 | `test-top-small` |
 | Compute-slot utilization, streaming kernel | 78.2 % (large), 83.1 % (small) | 70 % | `test-top-large`, `test-top-small` |
 | Read-channel utilization, streaming kernel | 55.0 % (large), 59.1 % (small) | reported | `test-top-large`, `test-top-small` |
-| Line and branch coverage of rtl/, unit and top-level tests of both builds | 100.00 % of lines (2,566 points), 100.00 % of branches (702 points), 608 of 614 test-plan bins (6 listed as known) | 90 % each | `coverage` |
+| Line and branch coverage of the core's RTL, unit and top-level tests of both builds | 100.00 % of lines (2,566 points), 100.00 % of branches (702 points), 608 of 614 test-plan bins (6 listed as known) | 90 % each | `coverage` |
 | Issue interlock: no bundle issues with a source in flight, writes to one register land in order | proved, unbounded (abc pdr) | proved | `formal-issue` |
 | AXI4 beat waiting at most 16 cycles for its sub-bank | proved, unbounded (abc pdr) | proved | `formal-axi-arb_grant` |
 | AXI4 slave write beats written once before BRESP | proved, unbounded (1-induction, smtbmc bitwuzla) | proved | `formal-axi-slave_write` |
 | AXI4 slave read data and responses in request order | proved, unbounded (1-induction, smtbmc bitwuzla) | proved | `formal-axi-slave_read` |
 | AXI4 slave write queues, credits and open-burst count | proved, unbounded (1-induction, smtbmc boolector) | proved | `formal-axi-slave_write_flow` |
 | AXI4 slave read queues, credits and open-burst count | proved, unbounded (1-induction, smtbmc boolector) | proved | `formal-axi-slave_read_flow` |
-| Planted faults, whole table of 44 rows | 41 killed, m36 proved equivalent with eqy, m02 and m06 waived | every row killed or proved equivalent, two waivers at most | `mutants` |
+| Planted faults of the core, rows m01 to m44 | 41 killed, m36 proved equivalent with eqy, m02 and m06 waived | every row killed or proved equivalent, two waivers at most | `mutants` |
 | Gate-level run of the small build from unknown initial values: result beats, register reads, control outputs known after reset | 384 result beats and every register read match, 0 control outputs unknown where checked | passes | `test-gates` |
 
 The batch kernel (test `kernel`) runs one matrix per lane per loop pass with
@@ -232,12 +233,80 @@ Detailed routing is the memory peak of `make pnr`. The last runs peaked at
 beside each other only with nothing else running, and the two largest do
 not fit together. `make pnr` therefore runs the units one after another.
 
+## Ilsan-MMSE detector and precoder
+
+Ilsan-MMSE (`ils_mmse`) is a fixed-function massive-MIMO block for 64
+antennas and 1 to 16 layers, usable without the core. For each weight set it
+forms the exact Gram matrix of a Q15 channel estimate, inverts the
+regularized matrix in binary32 by LDL^H, and applies either the unbiased MMSE
+detector or the column-normalized MMSE precoder to a packet of resource
+elements through a 16 x 16 array of complex Q15 multipliers. Five sets are
+in flight at once, one in each stage.
+
+```
+ s_axis_chan --> ils_mmse_chan --> ils_mmse_hbuf (4 slots) ----------------+
+                      |                  |                                 |
+                      v                  v                                 v
+                 ils_mmse_gram --> ils_mmse_inv --> ils_mmse_weight --> ils_mmse_apply --> m_axis_out
+                  (exact H^H H)    (LDL^H, 32 FMAs)  (fixed-point W)     (16 x 16 array)  m_axis_info
+ s_axis_in ---------------------------------------------------------------------^
+ AXI4-Lite <--> ils_mmse_csr (enable, errors, counters) --> irq
+```
+
+- Detection (four 512-bit beats per RE in, one out) and precoding (one in,
+  four out) per set, in any order, with no idle cycle between sets.
+- Descriptor, TLAST and sequence-number checks on both input streams, with
+  an info record per set (status, saturation count, dropped layers,
+  per-layer SINR or normalization, weight latency).
+- AXI4-Lite registers with sticky errors, interrupt enables and eight
+  counters, and a C register header (`include/ils_mmse_regs.h`).
+
+The specification is the Ilsan-MMSE Interface Specification, the unit
+structure and the inversion schedule are in the Ilsan-MMSE Architecture,
+and the tests in Ilsan-MMSE Verification. The file lists are
+`rtl/ils_mmse.f` and `rtl/ils_mmse_checkers.f`. `make lint`, `make elab`,
+`make test` and `make mutants` cover the block with the core, and
+`make synth-timing-mmse` synthesizes it.
+
+### Measured results
+
+The figures below come from the block's counters and info records in
+simulation and name the make target that produced them. The targets are
+those of the requirements.
+
+| Figure | Result | Target | Make target |
+|--------|--------|--------|-------------|
+| Slot of 137 sets (136 of 288 REs, one of 144), 16 layers, detection | 159,543 cycles, 99.99 % apply utilization | 200,000 cycles, 95 % | `test-mmse-perf` |
+| The same slot, precoding | 159,543 cycles, 100.00 % apply utilization | 200,000 cycles, 95 % | `test-mmse-perf` |
+| Back-to-back sets of 256 REs, apply utilization | 99.97 % (detection), 99.98 % (precoding) | 90 % | `test-mmse-perf` |
+| Weight latency of a set into an idle block | 2,218 cycles in both modes | 3,072 cycles | `test-mmse-perf` |
+| Worst normwise output error against NumPy float64, condition number up to 1,000 (47 sets) | 1.29e-4 | 1e-3 | `test-mmse-perf` |
+| Worst relative SINR error (47 sets) | 2.55e-5 | 1e-3 | `test-mmse-perf` |
+| Inversion, first A beat to last row of B, idle unit | 723 cycles | 950 cycles | `test-mmse-inv` |
+| Inversion, sets back to back | 572 cycles per set | 1,024 | `test-mmse-inv` |
+| Inversion, worst error of B and of the per-layer values against NumPy float64 (185 sets) | 2.9e-5 and 3.1e-5 | 1e-3 | `test-mmse-inv` |
+| Gram and weight stages, sets back to back | 577 and 1,024 cycles per set | 1,024 | `test-mmse-gram`, `test-mmse-weight` |
+| Outputs, info records and registers against the reference model | bit exact in all 20 tests | bit exact | `test-mmse-top` |
+| Planted faults of the block, rows m45 to m74 | 29 killed, m67 proved equivalent with eqy | every row killed or proved equivalent | `mutants` |
+
+### Synthesis
+
+`make synth-timing-mmse` synthesizes the block with the flow, with four of
+the 16 rows of the apply array (which keeps the array's logic depth and
+every other unit at full size), and times the netlist at the slow corner
+before placement against the 2.5 ns clock. No run of it has finished yet,
+so the block has no timing figure.
+
 ## Release
 
-This tree is release 1.0. Every unit in the layout list above is clean,
-the gate-level run passes and the full CI run passes. The known issues
-below are open limits, and none is a missing feature, a known data
-corruption or a hang.
+The core in this tree is release 1.0. Every unit in the layout list above
+is clean, the gate-level run passes and the full CI run passes. The known
+issues of the core below are open limits, and none is a missing feature, a
+known data corruption or a hang.
+
+The MMSE detector and precoder is not released. Every unit is in RTL and
+the block runs end to end at the top level in both modes, but its layout,
+code coverage, formal proofs and gate-level run are not yet done.
 
 ## Known issues
 
@@ -263,3 +332,17 @@ or a feature not yet built.
   (`formal-axi-arb_grant`).
 - Area: one lane is about 219,000 cells after synthesis, 138,000 of them in
   the 24 FMAs of its two complex MAC slots.
+- MMSE block: no layout, code coverage, formal proof or gate-level run yet,
+  and no finished synthesis and timing run.
+  `make coverage` and its figures cover the core's RTL only.
+- MMSE block: the sample stream's TREADY depends through logic on TVALID,
+  TUSER and TLAST of the same stream, so the block has a path from input
+  ports to an output port.
+- MMSE block: an output's error against float64 includes its final rounding
+  to Q15, so the 1e-3 accuracy target holds only for outputs well above a
+  few hundred LSB. The accuracy test uses symbols and samples of that size.
+- MMSE block: the top-level testbench checks the stall counters only for
+  their sum against CYCLES, and APPLY_BUSY as four cycles per RE on clean
+  traffic. The register test checks each counter against its events.
+- MMSE block: the inversion keeps about 100,000 bits of entries and buffers
+  in flops behind 25 read multiplexers, which dominate its area.
