@@ -42,7 +42,7 @@ LINT_TARGETS := $(foreach tool,verilator slang checkers-verilator checkers-slang
 # The bound checkers are linted with the design, so that their binds resolve.
 # Checker files left out of the list are linted as well.
 LINT_CHECKERS := $(sort $(filter %.sv,$(shell cat $(CHECK_F) 2>/dev/null)) \
-                        $(wildcard rtl/*_checker.sv))
+                        $(filter-out rtl/ils_mmse_%,$(wildcard rtl/*_checker.sv)))
 
 .PHONY: lint $(LINT_TARGETS)
 lint: $(LINT_TARGETS)
@@ -67,7 +67,8 @@ $(addprefix lint-checkers-slang-,$(LINT_BUILDS)): lint-checkers-slang-%: $(CHECK
 MMSE_F       := rtl/ils_mmse.f
 MMSE_CHECK_F := rtl/ils_mmse_checkers.f
 MMSE_TOP     := ils_mmse
-MMSE_CHECKERS = $(filter %.sv,$(shell cat $(MMSE_CHECK_F) 2>/dev/null))
+MMSE_CHECKERS = $(sort $(filter %.sv,$(shell cat $(MMSE_CHECK_F) 2>/dev/null)) \
+                        $(wildcard rtl/ils_mmse_*_checker.sv))
 
 .PHONY: lint-mmse lint-verilator-mmse lint-slang-mmse lint-checkers-verilator-mmse \
         lint-checkers-slang-mmse
