@@ -77,8 +77,10 @@ make test-gates     # gate-level run of the small build in Icarus
 
 The CI test command is `bash .ci/run`, which installs the Python packages
 and runs lint, elab, `test COVERAGE=1`, coverage, formal and mutants. A
-full run on a clean clone of this tree, with an empty HOME on an otherwise
-idle eight-core machine, passed in 1,343 s, split as below.
+full run on a clean clone of the tree before the MMSE block, with an empty
+HOME on an otherwise idle eight-core machine, passed in 1,343 s, split as
+below. The run with the MMSE block has not been timed on an idle machine
+(see the known issues).
 
 | Step | Time |
 |------|------|
@@ -334,6 +336,12 @@ or a feature not yet built.
   the 24 FMAs of its two complex MAC slots.
 - MMSE block: no layout, code coverage, formal proof or gate-level run yet,
   and no finished synthesis and timing run.
+- CI time with the MMSE block was measured only on a machine shared with a
+  synthesis run and equivalence proofs: `make -j8 lint elab` took 458 s and
+  `make test COVERAGE=1` 2,118 s there. The elaboration of the MMSE block
+  (about five minutes of Yosys) and the build of its top-level testbench
+  are the longest single jobs, and the whole run is expected to exceed the
+  half-hour aim on an idle machine.
   `make coverage` and its figures cover the core's RTL only.
 - MMSE block: the sample stream's TREADY depends through logic on TVALID,
   TUSER and TLAST of the same stream, so the block has a path from input
