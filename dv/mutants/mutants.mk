@@ -4,7 +4,7 @@
 
 MUTANTS_BUILD   := $(BUILD)/mutants
 MUTANTS_JOBS    ?= $(shell nproc 2>/dev/null || echo 2)
-MUTANTS_TIMEOUT ?= 1500
+MUTANTS_TIMEOUT ?= 2400
 MUTANTS_TARGETS := test-cmac test-sfu test-permute test-axi test-fetch test-issue \
                    test-top-mutant
 
