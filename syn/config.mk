@@ -36,6 +36,13 @@ UNIT_TOP_permute4       := ils_permute
 UNIT_TOP_lsu            := ils_lsu
 UNIT_TOP_dmem           := ils_dmem
 UNIT_TOP_mmse           := ils_mmse
+UNIT_TOP_mmse_chan      := ils_mmse_chan
+UNIT_TOP_mmse_hbuf      := ils_mmse_hbuf
+UNIT_TOP_mmse_gram      := ils_mmse_gram
+UNIT_TOP_mmse_inv       := ils_mmse_inv
+UNIT_TOP_mmse_weight    := ils_mmse_weight
+UNIT_TOP_mmse_apply     := ils_mmse_apply
+UNIT_TOP_mmse_csr       := ils_mmse_csr
 
 UNIT_PARAMS_            := $(LARGE_PARAMS)
 UNIT_PARAMS_bank_arb    := LANES 16 DMEM_WORDS 1024
@@ -56,11 +63,14 @@ UNIT_PARAMS_dmem        := DMEM_WORDS 1024 USE_MACRO 1
 # Four rows of the MMSE apply array keep its logic depth at a size that
 # synthesizes on one machine. The weight banks and every other unit are full.
 UNIT_PARAMS_mmse        := HBUF_MACRO 1 APPLY_ROWS 4
+UNIT_PARAMS_mmse_hbuf   := USE_MACRO 1
+UNIT_PARAMS_mmse_apply  := ARRAY_ROWS 4
 
 UNIT_MACROS_            := fakeram7_256x32 fakeram_256x128
 UNIT_MACROS_pmem        := fakeram_256x128
 UNIT_MACROS_dmem        := fakeram7_256x32
 UNIT_MACROS_mmse        := fakeram7_64x256
+UNIT_MACROS_mmse_hbuf   := fakeram7_64x256
 
 # Blocks with macros start emptier, so the rows beside the macros stay usable.
 # Blocks with wide ports are sized by their pins, because the die edge must
@@ -108,11 +118,12 @@ ifeq ($(UNIT),)
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/share_lanes.tcl
 endif
-# The MMSE detector keeps its units, so cells and paths are reported by unit.
+# The MMSE detector and its units keep their submodules, so cells and paths
+# are reported by unit.
 # Its inversion entries, micro-op table, weight staging rows and output FIFO
 # are flop arrays or constants with more read ports than any macro offers,
 # so arrays past the 4,096-bit guard are allowed there and become flops.
-ifeq ($(UNIT),mmse)
+ifneq ($(filter mmse%,$(UNIT)),)
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MEMORY_MAX_BITS = 524288
 endif

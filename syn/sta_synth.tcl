@@ -75,7 +75,14 @@ set mmse_rules {
   apply    {(^|[./$])u_apply([./]|$)}
   csr      {(^|[./$])u_csr([./]|$)}
 }
-set unit_rules [expr {$top eq "ils_mmse" ? $mmse_rules : $core_rules}]
+# A unit of the MMSE block synthesized alone is one unit
+if { $top eq "ils_mmse" } {
+  set unit_rules $mmse_rules
+} elseif { [regexp {^ils_mmse_(.*)$} $top -> alone] } {
+  set unit_rules [list $alone {.*}]
+} else {
+  set unit_rules $core_rules
+}
 set units [concat [dict keys $unit_rules] top]
 
 proc unit_of { name } {

@@ -89,3 +89,12 @@ synth-mmse:
 
 synth-timing-mmse: synth-mmse
 	$(call synth_timing,$(BUILD)/synth_mmse,ils_mmse,mmse)
+
+# One unit of the block alone (synth-timing-mmse-inv and so on), with every
+# port budgeted at 30 % of the cycle outside the unit
+MMSE_SYNTH_UNITS := chan hbuf gram inv weight apply csr
+
+.PHONY: $(addprefix synth-timing-mmse-,$(MMSE_SYNTH_UNITS))
+$(addprefix synth-timing-mmse-,$(MMSE_SYNTH_UNITS)): synth-timing-mmse-%:
+	$(call synth_netlist,$(BUILD)/synth_mmse_$*,ils_mmse_$*,mmse_$*)
+	$(call synth_timing,$(BUILD)/synth_mmse_$*,ils_mmse_$*,mmse_$*)
