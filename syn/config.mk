@@ -119,12 +119,14 @@ export SYNTH_HIERARCHICAL = 1
 export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/share_lanes.tcl
 endif
 # The MMSE detector and its units keep their submodules, so cells and paths
-# are reported by unit.
+# are reported by unit. Equal copies of a module (the inversion lanes and
+# their FMAs, the apply rows) share one module.
 # Its inversion entries, micro-op table, weight staging rows and output FIFO
 # are flop arrays or constants with more read ports than any macro offers,
 # so arrays past the 4,096-bit guard are allowed there and become flops.
 ifneq ($(filter mmse%,$(UNIT)),)
 export SYNTH_HIERARCHICAL = 1
+export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/share_modules.tcl
 export SYNTH_MEMORY_MAX_BITS = 524288
 endif
 

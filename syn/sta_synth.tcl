@@ -189,31 +189,42 @@ proc record_line { record } {
 # Cell counts
 # -----------------------------------------------------------------------------
 
-# Local cell counts per module from the synthesis statistics. Modules below
-# the flow's keep size are flattened into their parent and counted there.
-set stat [open $::env(SYNTH_STAT) r]
-set module ""
 foreach unit $units {
   dict set unit_cells $unit 0
 }
-while { [gets $stat line] >= 0 } {
-  if { [regexp {^=== (.*) ===$} $line -> name] } {
-    set module [string trimleft $name "\\"]
-    if { $module eq "design hierarchy" } {
-      break
+if { $top eq "ils_vdsp" } {
+  # Local cell counts per module from the synthesis statistics. Modules
+  # below the flow's keep size are flattened into their parent and counted
+  # there.
+  set stat [open $::env(SYNTH_STAT) r]
+  set module ""
+  while { [gets $stat line] >= 0 } {
+    if { [regexp {^=== (.*) ===$} $line -> name] } {
+      set module [string trimleft $name "\\"]
+      if { $module eq "design hierarchy" } {
+        break
+      }
+      continue
     }
-    continue
+    if { $module eq "" } {
+      continue
+    }
+    if { [regexp {^\s+([0-9]+)\s+\S+\s+cells$} $line -> count] } {
+      dict incr unit_cells [unit_of $module] $count
+    }
   }
-  if { $module eq "" } {
-    continue
+  close $stat
+  if { [dict get $unit_cells lane] == 0 } {
+    error "sta_synth: no ils_lane module in $::env(SYNTH_STAT)"
   }
-  if { [regexp {^\s+([0-9]+)\s+\S+\s+cells$} $line -> count] } {
-    dict incr unit_cells [unit_of $module] $count
+} else {
+  # Shared modules serve several units, so the MMSE block counts leaf cells
+  # by instance path.
+  foreach cell [get_cells -hierarchical *] {
+    if { ![get_property $cell is_hierarchical] } {
+      dict incr unit_cells [unit_of [get_full_name $cell]]
+    }
   }
-}
-close $stat
-if { $top eq "ils_vdsp" && [dict get $unit_cells lane] == 0 } {
-  error "sta_synth: no ils_lane module in $::env(SYNTH_STAT)"
 }
 
 # -----------------------------------------------------------------------------
