@@ -90,6 +90,21 @@ section 9.3 (busy, stalled for weights, input or output), each RE taken and
 sent, each info record sent with the set's status, and each older sample
 packet dropped. Ingress reports each accepted descriptor.
 
+2.5 Sample slice
+----------------
+
+The sample stream enters the apply unit through ``ils_mmse_skid``, a
+register slice of two entries that each hold TDATA, TLAST and TUSER (529
+bits). The framing and issue logic reads the older entry and pops it when it
+takes the beat. ``s_axis_in_tready`` is a flop that is high while the younger
+entry is free and the issue logic held the slice open in the cycle before,
+so it does not depend on TVALID, TLAST or TUSER. The slice is open while the
+active bank is loaded or a packet is being dropped. A set's first beat is
+therefore accepted only once its weights are in the bank, so the apply
+utilization window of the Ilsan-MMSE Interface Specification, section 11,
+starts where the array can start. A beat reaches the issue logic in the cycle
+after it is accepted, and the slice passes one beat per cycle with no bubble.
+
 3 Inversion
 ===========
 

@@ -82,8 +82,10 @@ synchronizer inside the block. While the synchronized reset is asserted,
 every TREADY and TVALID output and every AXI4-Lite ready and valid output is
 low and ``irq`` is low, so no transfer is accepted or offered. The first
 cycle after the synchronized reset ends is a normal cycle, and a transfer
-presented in it is accepted as usual. There is one clock domain, so a reset
-always covers the whole block.
+presented in it is accepted as usual. The exception is ``s_axis_in_tready``.
+It is driven by a flop that still holds its reset value in that cycle, so the
+first sample beat can be accepted from the second cycle on. There is one
+clock domain, so a reset always covers the whole block.
 
 A reset loses every set in flight, including partly received channel and
 sample packets and partly sent output packets and info records. After it the
@@ -319,7 +321,7 @@ Per-layer values of detection, for k < K:
 
 Per-layer values of precoding, for k < K:
 
-- q_k,p = ((+0 + |X_k,p|^2) + |X_k,p+4|^2 + |X_k,p+8|^2) + |X_k,p+12|^2 for
+- q_k,p = ((+0 + ``|X_k,p|^2``) + ``|X_k,p+4|^2`` + ``|X_k,p+8|^2``) + ``|X_k,p+12|^2`` for
   p = 0 to 3, each step q = fma(x.re, x.re, fma(x.im, x.im, q)) with x the
   entry X_kj of row k (j < k taken from the lower triangle), in the order
   written.
@@ -346,7 +348,7 @@ failure sets ``INV_FAILED``. A set with ``DESC_ILLEGAL`` does not set
 Row conversion. For each row k of B, E_k is the largest e over the nonzero
 components of the row (32 values, real and imaginary parts of B_k0 to
 B_k15). Each component x with sign s, significand m and exponent e becomes
-the integer q = (-1)^s · rnd(m · 2^(e - E_k)), so |q| < 2^24. A zero component
+the integer q = (-1)^s · rnd(m · 2^(e - E_k)), so ``|q| < 2^24``. A zero component
 gives q = 0, and a row of zeros gives E_k = 0 and q = 0 throughout.
 
 Exact products. For every row k and antenna m,
@@ -410,10 +412,20 @@ channel beat of set n+6 or later, and must take output beats and info records
 without waiting for channel or sample acceptance. Breaking this rule can
 deadlock the SoC and the block together.
 
+Sample beats enter a two-beat buffer in front of the apply unit.
+``s_axis_in_tready`` is driven by a flop, so it has no path from an input
+port. It is high while the buffer has a free entry and, one cycle before,
+the apply unit had a set's weights or was dropping a packet. Sample beats
+therefore wait at the port while no set has weights, except that up to two
+beats offered as a set closes can be taken into the buffer ahead of the next
+set. A beat reaches the apply unit in the cycle after it is accepted and
+waits in the buffer until the apply unit takes it. The buffer passes one
+beat per cycle and adds no idle cycle to the apply unit.
+
 The apply unit stalls only when the next set's weights are not ready, when no
-sample beat is offered or when the output or info path is full. A set whose
-weights are complete by the last weight read of the set before it follows
-with no idle cycle in either mode.
+sample beat waits in the buffer or when the output or info path is full. A
+set whose weights are complete by the last weight read of the set before it
+follows with no idle cycle in either mode.
 
 8 Errors
 ========
@@ -454,11 +466,11 @@ cases are listed below.
    ========================================= ==================================================================
 
 Sample packets are paired with sets by sequence number. When the apply unit
-has a set's weights and the first beat of a packet is offered (TVALID high),
-the difference
+has a set's weights and the first beat of a packet waits in the input buffer
+of section 7, the difference
 d = (TUSER - SEQ) modulo 2^16 is taken as a signed 16-bit number. A packet
 with d = 0 belongs to the set, d < 0 is older and d > 0 is newer. A packet
-whose first beat is offered while no set has weights waits for one. A set
+whose first beat arrives while no set has weights waits for one. A set
 closed by a newer packet sends its info record without waiting for that
 packet's first beat to be taken.
 
@@ -477,24 +489,24 @@ Unused bits read as zero.
 
 .. table:: AXI4-Lite registers
 
-   ====== ================ ====== ========= ======================================================
-   Offset Name             Access Reset     Fields
-   ====== ================ ====== ========= ======================================================
+   ====== ================ ====== =========== ======================================================
+   Offset Name             Access Reset       Fields
+   ====== ================ ====== =========== ======================================================
    0x000  ``ID``           RO     0x0100_1040 [7:0] antennas (64), [15:8] layers (16), [31:16] version
-   0x004  ``CONTROL``      RW     0         [0] ``ENABLE``, [1] ``CLEAR`` (write 1 clears every counter,
-                                            reads 0)
-   0x008  ``STATUS``       RO     0         [0] ``BUSY``, a set in flight; [1] ``IRQ``, the ``irq`` output
-   0x00C  ``ERROR``        RW1C   0         [8:0] status bits of section 5, [9] ``SAMPLE_OLD``
-   0x010  ``IRQ_ENABLE``   RW     0         [9:0] interrupt enable of each ``ERROR`` bit
-   0x020  ``CYCLES``       RO     0         Clock cycles since the last reset or clear
-   0x024  ``SETS``         RO     0         Info records sent
-   0x028  ``RES_IN``       RO     0         REs taken from ``s_axis_in`` for a set
-   0x02C  ``RES_OUT``      RO     0         REs whose last output beat was sent
-   0x030  ``APPLY_BUSY``   RO     0         Cycles with a tile pass
-   0x034  ``STALL_WEIGHT`` RO     0         Cycles stalled for weights
-   0x038  ``STALL_INPUT``  RO     0         Cycles stalled for input
-   0x03C  ``STALL_OUTPUT`` RO     0         Cycles stalled for output
-   ====== ================ ====== ========= ======================================================
+   0x004  ``CONTROL``      RW     0           [0] ``ENABLE``, [1] ``CLEAR`` (write 1 clears every counter,
+                                              reads 0)
+   0x008  ``STATUS``       RO     0           [0] ``BUSY``, a set in flight; [1] ``IRQ``, the ``irq`` output
+   0x00C  ``ERROR``        RW1C   0           [8:0] status bits of section 5, [9] ``SAMPLE_OLD``
+   0x010  ``IRQ_ENABLE``   RW     0           [9:0] interrupt enable of each ``ERROR`` bit
+   0x020  ``CYCLES``       RO     0           Clock cycles since the last reset or clear
+   0x024  ``SETS``         RO     0           Info records sent
+   0x028  ``RES_IN``       RO     0           REs taken from ``s_axis_in`` for a set
+   0x02C  ``RES_OUT``      RO     0           REs whose last output beat was sent
+   0x030  ``APPLY_BUSY``   RO     0           Cycles with a tile pass
+   0x034  ``STALL_WEIGHT`` RO     0           Cycles stalled for weights
+   0x038  ``STALL_INPUT``  RO     0           Cycles stalled for input
+   0x03C  ``STALL_OUTPUT`` RO     0           Cycles stalled for output
+   ====== ================ ====== =========== ======================================================
 
 ``irq`` is high while any ``ERROR`` bit and its ``IRQ_ENABLE`` bit are both
 set. ``BUSY`` is set from the acceptance of a descriptor until the last info
@@ -523,8 +535,10 @@ the conditions below, and only the first four are counted.
    ``APPLY_BUSY``   a tile pass (one sample beat times one weight tile) enters the array
    ``STALL_OUTPUT`` not busy, weights and a sample beat are ready, and the output or info path
                     has no room
-   ``STALL_INPUT``  not busy, the active set has weights and room, and no sample beat is offered
-   ``STALL_WEIGHT`` not busy, a sample beat is offered, and no set has weights
+   ``STALL_INPUT``  not busy, the active set has weights and room, and no sample beat waits
+                    in the input buffer of section 7
+   ``STALL_WEIGHT`` not busy, a sample beat is offered or waits in the input buffer, and no set
+                    has weights
    (not counted)    every other cycle, for example a dropped beat or an idle block
    ================ ==========================================================================
 
@@ -539,16 +553,16 @@ resource is given below.
 
 .. table:: Meeting requests
 
-   ============================================== =========================================================
-   Case                                           Outcome
-   ============================================== =========================================================
-   ``ERROR`` clear and a new error on the same bit The bit stays set
-   ``CLEAR`` and a counter increment               The counter reads zero after the cycle
-   Write and read of one register in one cycle     The read returns the value before the write
+   ================================================ =========================================================
+   Case                                             Outcome
+   ================================================ =========================================================
+   ``ERROR`` clear and a new error on the same bit  The bit stays set
+   ``CLEAR`` and a counter increment                The counter reads zero after the cycle
+   Write and read of one register in one cycle      The read returns the value before the write
    ``ENABLE`` cleared while a descriptor is offered The descriptor is taken if TREADY was high in that
-                                                   cycle, and its set finishes
-   Channel and sample beats of one set at once     Independent. Sample beats wait for the weights.
-   ============================================== =========================================================
+                                                    cycle, and its set finishes
+   Channel and sample beats of one set at once      Independent. Sample beats wait for the weights.
+   ================================================ =========================================================
 
 11 Targets
 ==========

@@ -26,6 +26,7 @@ rtl/ils_mmse_apply_bank.sv
 rtl/ils_mmse_apply_row.sv
 rtl/ils_mmse_apply_issue.sv
 rtl/ils_mmse_apply_info.sv
+rtl/ils_mmse_skid.sv
 rtl/ils_mmse_apply.sv
 rtl/ils_mmse_csr.sv
 rtl/ils_mmse.sv

@@ -73,6 +73,12 @@ module ils_mmse_apply
     beat_t data;
   } out_entry_t;
 
+  typedef struct packed {
+    logic [SEQ_W-1:0]  seq;
+    logic              last;
+    logic [BEAT_W-1:0] data;
+  } sample_entry_t;
+
   // ===========================================================================
   // Weight banks
   // ===========================================================================
@@ -122,6 +128,36 @@ module ils_mmse_apply
   );
 
   // ===========================================================================
+  // Sample slice
+  // ===========================================================================
+
+  // The slice decouples TREADY from the framing decision, which reads TUSER
+  // and TLAST, and holds two beats so that the stream runs without a bubble.
+  sample_entry_t in_skid_entry;
+  sample_entry_t skid_issue_entry;
+  logic          skid_issue_valid;
+  logic          issue_skid_pop;
+  logic          issue_skid_open;
+
+  assign in_skid_entry.seq  = s_axis_in_tuser;
+  assign in_skid_entry.last = s_axis_in_tlast;
+  assign in_skid_entry.data = s_axis_in_tdata;
+
+  ils_mmse_skid #(
+    .entry_t(sample_entry_t)
+  ) u_in_skid (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (s_axis_in_tvalid),
+    .in_data  (in_skid_entry),
+    .in_ready (s_axis_in_tready),
+    .in_open  (issue_skid_open),
+    .out_valid(skid_issue_valid),
+    .out_data (skid_issue_entry),
+    .out_ready(issue_skid_pop)
+  );
+
+  // ===========================================================================
   // Framing and issue
   // ===========================================================================
 
@@ -147,11 +183,13 @@ module ils_mmse_apply
   ) u_issue (
     .clk                     (clk),
     .rst_n                   (rst_n),
-    .s_axis_in_tdata         (s_axis_in_tdata),
+    .skid_issue_valid        (skid_issue_valid),
+    .skid_issue_data         (skid_issue_entry.data),
+    .skid_issue_last         (skid_issue_entry.last),
+    .skid_issue_seq          (skid_issue_entry.seq),
+    .issue_skid_pop          (issue_skid_pop),
+    .issue_skid_open         (issue_skid_open),
     .s_axis_in_tvalid        (s_axis_in_tvalid),
-    .s_axis_in_tready        (s_axis_in_tready),
-    .s_axis_in_tlast         (s_axis_in_tlast),
-    .s_axis_in_tuser         (s_axis_in_tuser),
     .issue_bank_release      (issue_bank_release),
     .issue_bank_tile         (issue_bank_tile),
     .bank_issue_loaded       (bank_issue_loaded),

@@ -37,6 +37,9 @@ module ils_mmse_apply_checker
   input logic  [1:0] bank_tile,
   input mode_e       bank_mode,
 
+  input logic skid_valid,
+  input logic issue_take,
+  input logic issue_open,
   input logic issue_pass,
   input logic issue_emit,
   input logic issue_set_end,
@@ -65,6 +68,42 @@ module ils_mmse_apply_checker
                && !apply_weight_commit_ready)
   else $error("ils_mmse_apply: ready or valid high in reset");
   /* verilator lint_on SYNCASYNCNET */
+
+  // ===========================================================================
+  // Sample slice
+  // ===========================================================================
+
+  logic [1:0] held_q;
+  logic       running_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q    <= '0;
+      running_q <= 1'b0;
+    end else begin
+      held_q    <= held_q + 2'(s_axis_in_tvalid && s_axis_in_tready) - 2'(issue_take);
+      running_q <= 1'b1;
+    end
+  end
+
+  a_slice_held :
+  assert property (@(posedge clk) disable iff (!rst_n) held_q <= 2'd2)
+  else $error("ils_mmse_apply: sample slice holds more than two beats");
+
+  a_slice_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid == (held_q != '0))
+  else $error("ils_mmse_apply: sample slice head disagrees with the beats held");
+
+  // Ready stays low up to the first clock after reset and from then on is
+  // high exactly while a beat has room and the slice was open a cycle before.
+  a_slice_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    running_q |-> s_axis_in_tready == (held_q != 2'd2 && $past(issue_open)))
+  else $error("ils_mmse_apply: sample TREADY low with room or high without");
+
+  a_take_held :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_take |-> skid_valid)
+  else $error("ils_mmse_apply: sample beat taken from an empty slice");
 
   // ===========================================================================
   // Output streams
@@ -151,7 +190,7 @@ module ils_mmse_apply_checker
 
   a_precode_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    issue_pass && bank_mode == MODE_PRECODE |-> s_axis_in_tready == (bank_tile == 2'd3))
+    issue_pass && bank_mode == MODE_PRECODE |-> issue_take == (bank_tile == 2'd3))
   else $error("ils_mmse_apply: precoding beat taken before its fourth tile pass");
 
   a_ready_release :
@@ -179,15 +218,15 @@ module ils_mmse_apply_checker
 
   a_stall_weight :
   assert property (@(posedge clk) disable iff (!rst_n) apply_csr_stall_weight |-> $past(
-    s_axis_in_tvalid && !active_loaded
+    (skid_valid || s_axis_in_tvalid) && !active_loaded
   ))
   else $error("ils_mmse_apply: weight stall with weights or without a beat");
 
   a_stall_input :
   assert property (@(posedge clk) disable iff (!rst_n) apply_csr_stall_input |-> $past(
-    !s_axis_in_tvalid && active_loaded
+    !skid_valid && active_loaded
   ))
-  else $error("ils_mmse_apply: input stall with a beat offered or without weights");
+  else $error("ils_mmse_apply: input stall with a beat waiting or without weights");
 
   // ===========================================================================
   // Output beats
@@ -267,6 +306,9 @@ bind ils_mmse_apply ils_mmse_apply_checker u_apply_checker (
   .bank_release             (issue_bank_release),
   .bank_tile                (issue_bank_tile),
   .bank_mode                (bank_issue_set.inv.set.desc.mode),
+  .skid_valid               (skid_issue_valid),
+  .issue_take               (issue_skid_pop),
+  .issue_open               (issue_skid_open),
   .issue_pass               (issue_array_pass_p0),
   .issue_emit               (issue_array_emit_p0),
   .issue_set_end            (issue_array_set_end_p0),

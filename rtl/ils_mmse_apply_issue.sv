@@ -14,12 +14,14 @@ module ils_mmse_apply_issue
   input logic clk,
   input logic rst_n,
 
-  // sample beats
-  input  logic [BEAT_W-1:0] s_axis_in_tdata,
+  // sample beats from the input slice
+  input  logic              skid_issue_valid,
+  input  logic [BEAT_W-1:0] skid_issue_data,
+  input  logic              skid_issue_last,
+  input  logic [ SEQ_W-1:0] skid_issue_seq,
+  output logic              issue_skid_pop,
+  output logic              issue_skid_open,
   input  logic              s_axis_in_tvalid,
-  output logic              s_axis_in_tready,
-  input  logic              s_axis_in_tlast,
-  input  logic [ SEQ_W-1:0] s_axis_in_tuser,
 
   // active bank
   output logic                   issue_bank_release,
@@ -93,7 +95,7 @@ module ils_mmse_apply_issue
   assign desc       = bank_issue_set.inv.set.desc;
   assign detect     = desc.mode == MODE_DETECT;
   assign first_beat = !started_q && tile_q == '0;
-  assign distance   = s_axis_in_tuser - desc.seq;
+  assign distance   = skid_issue_seq - desc.seq;
   assign older      = distance[SEQ_W-1];
   assign newer      = !older && distance != '0;
   assign tile_final = tile_q == TILE_LAST;
@@ -105,7 +107,7 @@ module ils_mmse_apply_issue
 
   // In precoding the sample TLAST is read with the fourth pass, which takes
   // the beat. In detection a TLAST inside an RE ends the set there.
-  assign set_ends   = tile_final ? (re_final || s_axis_in_tlast) : (detect && s_axis_in_tlast);
+  assign set_ends   = tile_final ? (re_final || skid_issue_last) : (detect && skid_issue_last);
   assign pass_room  = (!emit || out_room) && (!set_ends || info_room);
 
   // ===========================================================================
@@ -129,10 +131,10 @@ module ils_mmse_apply_issue
     stall_input   = 1'b0;
     stall_output  = 1'b0;
     if (drop_q) begin
-      take = s_axis_in_tvalid;
+      take = skid_issue_valid;
     end else if (!bank_issue_loaded) begin
-      stall_weight = s_axis_in_tvalid;
-    end else if (!s_axis_in_tvalid) begin
+      stall_weight = skid_issue_valid || s_axis_in_tvalid;
+    end else if (!skid_issue_valid) begin
       stall_input = out_room && info_room;
     end else if (first_beat && older) begin
       take       = 1'b1;
@@ -148,7 +150,11 @@ module ils_mmse_apply_issue
     end
   end
 
-  assign s_axis_in_tready = take;
+  assign issue_skid_pop = take;
+
+  // Without weights the slice stays closed, so sample beats wait at the port
+  // and the set's first beat is accepted no earlier than its weights.
+  assign issue_skid_open = drop_q || bank_issue_loaded;
 
   // ===========================================================================
   // State update
@@ -158,7 +164,7 @@ module ils_mmse_apply_issue
   logic long_packet;
 
   assign set_closes  = close_missing || (pass && set_ends);
-  assign long_packet = pass && set_final && !s_axis_in_tlast;
+  assign long_packet = pass && set_final && !skid_issue_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -168,11 +174,11 @@ module ils_mmse_apply_issue
       tile_q      <= '0;
       re_count_q  <= '0;
     end else begin
-      if (drop_q && take && s_axis_in_tlast) begin
+      if (drop_q && take && skid_issue_last) begin
         drop_q      <= 1'b0;
         drop_long_q <= 1'b0;
       end
-      if (old_packet && !s_axis_in_tlast) begin
+      if (old_packet && !skid_issue_last) begin
         drop_q <= 1'b1;
       end
       if (long_packet) begin
@@ -233,7 +239,7 @@ module ils_mmse_apply_issue
   assign issue_array_re_end_p0    = pass && tile_final;
   assign issue_array_set_end_p0   = set_closes;
   assign issue_array_wait_drop_p0 = long_packet;
-  assign issue_array_sample_p0    = beat_t'(s_axis_in_tdata);
+  assign issue_array_sample_p0    = beat_t'(skid_issue_data);
 
   // ===========================================================================
   // Info record

@@ -11,6 +11,7 @@ APPLY_RTL     := rtl/ils_mmse_pkg.sv \
                  rtl/ils_mmse_apply_bank.sv \
                  rtl/ils_mmse_apply_issue.sv \
                  rtl/ils_mmse_apply_info.sv \
+                 rtl/ils_mmse_skid.sv \
                  rtl/ils_mmse_apply.sv
 APPLY_CHECKER := rtl/ils_mmse_apply_checker.sv
 APPLY_TB      := dv/mmse/apply/ils_mmse_apply_tb_pkg.sv \

@@ -758,7 +758,8 @@ package ils_mmse_model_pkg;
       beat.data = data;
       beat.last = last;
       beat.user = user;
-      if (sample_state == SAMPLE_FIRST && pending.size() == 0 && sets.size() == 0 && !held)
+      // The input buffer can take two beats past the end of the last set.
+      if (sample_state == SAMPLE_FIRST && pending.size() >= 2 && sets.size() == 0 && !held)
         $error("ils_mmse_model: sample beat (TUSER %0d) with no set in the model", user);
       pending.push_back(beat);
       run_samples();

@@ -278,9 +278,9 @@ those of the requirements.
 
 | Figure | Result | Target | Make target |
 |--------|--------|--------|-------------|
-| Slot of 137 sets (136 of 288 REs, one of 144), 16 layers, detection | 159,543 cycles, 99.99 % apply utilization | 200,000 cycles, 95 % | `test-mmse-perf` |
-| The same slot, precoding | 159,543 cycles, 100.00 % apply utilization | 200,000 cycles, 95 % | `test-mmse-perf` |
-| Back-to-back sets of 256 REs, apply utilization | 99.97 % (detection), 99.98 % (precoding) | 90 % | `test-mmse-perf` |
+| Slot of 137 sets (136 of 288 REs, one of 144), 16 layers, detection | 159,545 cycles, 99.99 % apply utilization | 200,000 cycles, 95 % | `test-mmse-perf` |
+| The same slot, precoding | 159,545 cycles, 99.99 % apply utilization | 200,000 cycles, 95 % | `test-mmse-perf` |
+| Back-to-back sets of 256 REs, apply utilization | 99.96 % (detection), 99.96 % (precoding) | 90 % | `test-mmse-perf` |
 | Weight latency of a set into an idle block | 2,218 cycles in both modes | 3,072 cycles | `test-mmse-perf` |
 | Worst normwise output error against NumPy float64, condition number up to 1,000 (47 sets) | 1.29e-4 | 1e-3 | `test-mmse-perf` |
 | Worst relative SINR error (47 sets) | 2.55e-5 | 1e-3 | `test-mmse-perf` |
@@ -343,9 +343,9 @@ or a feature not yet built.
   are the longest single jobs, and the whole run is expected to exceed the
   half-hour aim on an idle machine.
   `make coverage` and its figures cover the core's RTL only.
-- MMSE block: the sample stream's TREADY depends through logic on TVALID,
-  TUSER and TLAST of the same stream, so the block has a path from input
-  ports to an output port.
+- MMSE block: `s_axis_chan_tready` is decoded from the ingress state,
+  ENABLE and the free-slot flag rather than driven by one flop. It has no
+  path from an input port.
 - MMSE block: an output's error against float64 includes its final rounding
   to Q15, so the 1e-3 accuracy target holds only for outputs well above a
   few hundred LSB. The accuracy test uses symbols and samples of that size.
