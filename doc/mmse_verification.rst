@@ -113,7 +113,8 @@ channel buffer, and ``ils_mmse_gram_checker``, ``ils_mmse_inv_checker``,
 ``ils_mmse_weight_checker``, ``ils_mmse_apply_checker`` and
 ``ils_mmse_csr_checker`` the hand-overs, buffer ownership and invariants of
 their units. The apply checker asserts that the banks swap only after the
-last weight read of a set. The reset checks start at the second clock,
+last weight read of a set, and that the sample slice holds at most two beats
+and raises TREADY exactly when it has room and was open a cycle before. The reset checks start at the second clock,
 because a synchronized reset that is low at power-up gives the flops behind
 it no edge in simulation.
 
@@ -137,7 +138,7 @@ is read only after a descriptor has cleared it, and the eqy proof
 =============
 
 Code coverage, the formal proofs and a gate-level run of the block are not
-yet in place. The smoke testbench of the inversion designer
+yet in place. The inversion smoke testbench
 (``test-mmse-inv-smoke``) runs by hand only, because ``test-mmse-inv`` covers
 the same cases against the model. ``make lint`` checks that the committed
 micro-op table matches its generator.
