@@ -257,9 +257,11 @@ foreach unit $groups {
   set failing [llength [find_timing_paths -path_delay max -path_group $unit \
     -group_path_count 100000000 -endpoint_path_count 1 -slack_max 0]]
 
+  # Row, lane and bit indices fold many path ends into one key, so a unit
+  # alone needs many path ends to give ten distinct paths.
   set unit_records {}
   foreach path_end [find_timing_paths -path_delay max -path_group $unit \
-      -group_path_count 200 -endpoint_path_count 1 -sort_by_slack] {
+      -group_path_count 1000 -endpoint_path_count 1 -sort_by_slack] {
     lappend unit_records [path_record $unit $path_end]
   }
   if { [llength $unit_records] == 0 } {
