@@ -136,7 +136,14 @@ proc instance_name { pin } {
   return [get_full_name [get_cells -of_objects $pin]]
 }
 
-proc path_record { unit path_end } {
+# Lanes are identical, so lane and bit indices are folded in the key.
+proc path_key { path_end } {
+  set key "[instance_name [get_property $path_end startpoint]]>[instance_name [get_property $path_end endpoint]]"
+  regsub -all {\\?\[[0-9]+\\?\]} $key {} key
+  return $key
+}
+
+proc path_record { unit path_end key } {
   set points [get_property $path_end points]
   set start  [get_property $path_end startpoint]
   set end    [get_property $path_end endpoint]
@@ -162,10 +169,6 @@ proc path_record { unit path_end } {
   if { ![get_property $start is_port] } {
     incr levels -1
   }
-
-  # Lanes are identical, so lane and bit indices are folded in the key.
-  set key "[instance_name $start]>[instance_name $end]"
-  regsub -all {\\?\[[0-9]+\\?\]} $key {} key
 
   return [dict create \
     unit    $unit \
@@ -257,12 +260,21 @@ foreach unit $groups {
   set failing [llength [find_timing_paths -path_delay max -path_group $unit \
     -group_path_count 100000000 -endpoint_path_count 1 -slack_max 0]]
 
-  # Row, lane and bit indices fold many path ends into one key, so a unit
-  # alone needs many path ends to give ten distinct paths.
+  # Row, lane and bit indices fold many path ends into one key, so path ends
+  # are read until the unit has ten distinct paths.
   set unit_records {}
+  set unit_keys {}
   foreach path_end [find_timing_paths -path_delay max -path_group $unit \
-      -group_path_count 1000 -endpoint_path_count 1 -sort_by_slack] {
-    lappend unit_records [path_record $unit $path_end]
+      -group_path_count 20000 -endpoint_path_count 1 -sort_by_slack] {
+    set key [path_key $path_end]
+    if { [dict exists $unit_keys $key] } {
+      continue
+    }
+    dict set unit_keys $key 1
+    lappend unit_records [path_record $unit $path_end $key]
+    if { [llength $unit_records] == 10 } {
+      break
+    }
   }
   if { [llength $unit_records] == 0 } {
     error "sta_synth: no constrained path ends in unit $unit"

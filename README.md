@@ -296,8 +296,32 @@ those of the requirements.
 `make synth-timing-mmse` synthesizes the block with the flow, with four of
 the 16 rows of the apply array (which keeps the array's logic depth and
 every other unit at full size), and times the netlist at the slow corner
-before placement against the 2.5 ns clock. No run of it has finished yet,
-so the block has no timing figure.
+before placement against the 2.5 ns clock. Equal copies of a module (the
+eight inversion lanes with their 32 FMAs and the four apply rows) are
+pointed at one module before synthesis, so each is mapped once.
+`make synth-timing-mmse-<unit>` does the same for one unit alone, with 30 %
+of the cycle assumed outside the unit on every port.
+
+Every unit meets the clock. The table below gives each unit's cells and
+worst path from its own run, on a machine shared with other jobs. The
+slowest runs were the inversion (1 hour 40 minutes of synthesis, most of it
+in the technology mapping of the entry file) and the apply array (26
+minutes).
+
+| Unit | Cells | Worst setup slack | Logic levels | Worst path | Make target |
+|------|-------|-------------------|--------------|------------|-------------|
+| Channel ingress | 5,132 | +740.6 ps | 6 | ENABLE input to the slot take output | `synth-timing-mmse-chan` |
+| Channel buffer (four slots of 64 x 256 macros) | 8,044 | +977.9 ps | 1 | reset input to the free-slot output | `synth-timing-mmse-hbuf` |
+| Gram | 198,525 | +791.9 ps | 35 | operand register to the product register | `synth-timing-mmse-gram` |
+| Inversion | 1,675,983 | +550.7 ps | 39 | FMA result forwarded into the next FMA's add stage | `synth-timing-mmse-inv` |
+| Weight stage | 378,262 | +627.0 ps | 40 | product operand to the low half of the partial sum | `synth-timing-mmse-weight` |
+| Apply array, four rows | 922,867 | +388.8 ps | 43 | row accumulator, low to high half | `synth-timing-mmse-apply` |
+| Register block | 2,027 | +973.5 ps | 1 | reset input to the AXI4-Lite read-address ready | `synth-timing-mmse-csr` |
+
+The worst paths of the ingress, channel buffer and register block run from
+an input port to an output port, so each has 40 % of the cycle between the
+two 30 % budgets. The worst paths inside these units have +1,369.8 ps,
++1,399.5 ps and +1,238.2 ps. The units add up to 3,190,840 cells.
 
 ## Release
 
