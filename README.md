@@ -358,8 +358,10 @@ or a feature not yet built.
   (`formal-axi-arb_grant`).
 - Area: one lane is about 219,000 cells after synthesis, 138,000 of them in
   the 24 FMAs of its two complex MAC slots.
-- MMSE block: no layout, code coverage, formal proof or gate-level run yet,
-  and no finished synthesis and timing run.
+- MMSE block: no layout, code coverage, formal proof or gate-level run yet.
+  Synthesis and timing figures come from each unit synthesized alone. The
+  whole-block run (`make synth-timing-mmse`), which also times the paths
+  between units, has not finished in a session.
 - CI time with the MMSE block was measured only on a machine shared with a
   synthesis run and equivalence proofs: `make -j8 lint elab` took 458 s and
   `make test COVERAGE=1` 2,118 s there. The elaboration of the MMSE block
@@ -377,4 +379,6 @@ or a feature not yet built.
   their sum against CYCLES, and APPLY_BUSY as four cycles per RE on clean
   traffic. The register test checks each counter against its events.
 - MMSE block: the inversion keeps about 100,000 bits of entries and buffers
-  in flops behind 25 read multiplexers, which dominate its area.
+  in flops behind 25 read multiplexers, which dominate its area. It is the
+  largest unit at 1,675,983 cells (`synth-timing-mmse-inv`), and the
+  technology mapping of its entry file takes about an hour.
