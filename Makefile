@@ -21,6 +21,9 @@ VALUES_formal := 2 256  128 0
 
 params = $(foreach i,1 2 3 4,$(word $(i),$(PARAM_NAMES))=$(word $(i),$(VALUES_$(1))))
 
+# Verilator jobs of a unit testbench build, 0 for one per core
+UNIT_BUILD_JOBS ?= 0
+
 .PHONY: all ci lint elab test help
 all: ci
 ci: lint elab test
@@ -158,13 +161,15 @@ TESTS := test-top-large test-top-small $(filter test-mmse-top,$(MMSE_TESTS)) \
          test-permute test-axi test-fetch test-issue $(filter-out test-mmse-top,$(MMSE_TESTS))
 TEST_JOBS ?= 4
 
-# Each target runs to the end and leaves its verdict, so the summary names
-# every target even when several run at once.
+# Each target runs to the end and leaves its verdict and wall-clock time,
+# so the summary names every target even when several run at once.
 .PHONY: test $(addprefix verdict-,$(TESTS))
 $(addprefix verdict-,$(TESTS)): verdict-%:
 	@mkdir -p $(BUILD)/verdicts
-	@if $(MAKE) --no-print-directory $* > $(BUILD)/verdicts/$*.log 2>&1; \
+	@start=$$(date +%s); \
+	if $(MAKE) --no-print-directory $* > $(BUILD)/verdicts/$*.log 2>&1; \
 	then echo pass > $(BUILD)/verdicts/$*; else echo fail > $(BUILD)/verdicts/$*; fi; \
+	echo $$(( $$(date +%s) - start )) > $(BUILD)/verdicts/$*.seconds; \
 	tail -1 $(BUILD)/verdicts/$*.log | sed 's/^/$*: /'
 
 test:
@@ -176,7 +181,10 @@ test:
 	  else fail=$$((fail + 1)); echo "FAILED $$target, log $(BUILD)/verdicts/$$target.log"; \
 	  tail -20 $(BUILD)/verdicts/$$target.log; fi; \
 	done; \
-	echo "targets: $$pass passed, $$fail failed"; \
+	for target in $(TESTS); do \
+	  printf '%-22s %6s s\n' $$target "$$(cat $(BUILD)/verdicts/$$target.seconds 2>/dev/null || echo '?')"; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
 	test $$fail -eq 0
 
 # =============================================================================

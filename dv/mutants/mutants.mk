@@ -49,6 +49,11 @@ MUTANT_TOP_TESTS := \
   axi_contention:1 pmem_strobes:1 axi_decerr:1 pmem_running:1 reset_traffic:1 \
   $(addprefix random:,2 3 4) random_quiet:101
 
+# A row may name its own tests (smoke:1 faults:1)
+ifdef MUTANT_TESTS
+MUTANT_TOP_TESTS := $(MUTANT_TESTS)
+endif
+
 .PHONY: test-top-mutant
 
 $(MUTANT_TOP_BUILD)/Vils_tb_top: $(TB_RTL_F) $(TB_CHECK_F) $(TB_RTL) $(TB_SOURCES) \

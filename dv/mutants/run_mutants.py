@@ -26,6 +26,13 @@ held the row at its draw (the same rank, found through the commit that
 added the row), or else the one nearest the recorded line. The result line
 names the line used.
 
+The target column holds a make target, optionally followed by "@" and a
+comma-separated selection of that target's tests (test-issue@lanes4 or
+test-top-mutant@smoke:1,faults:1). The selection reaches make as
+MUTANT_TESTS, with the commas turned into spaces, and a target that honours
+it runs only those tests. Every distinct target string gets its own
+baseline.
+
 The last line is "N passed, M failed", where passed counts killed rows and
 failed counts the others, stale, skipped and no-build rows included. The
 exit status is non-zero when any row is not killed, unless the row carries a
@@ -42,6 +49,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 COLUMNS = ["id", "file", "line", "unit", "kind", "old", "new", "target", "operator", "waiver"]
@@ -71,12 +79,25 @@ LINT_FAILURE = re.compile(r"^FAIL lint\b")
 # Every build of a run is compiled once, so the generated C++ gets little
 # optimization. Command-line variables reach the make that Verilator starts.
 # MUTANT drops the unit lint that some targets run first, because a lint
-# failure is no kill.
-MAKE_VARIABLES = ["BUILD=build", "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1", "MUTANT=1"]
+# failure is no kill. Rows run side by side, so a unit build takes two
+# Verilator jobs rather than one per core.
+MAKE_VARIABLES = ["BUILD=build", "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1", "MUTANT=1",
+                  "UNIT_BUILD_JOBS=2"]
 
 # =============================================================================
 # Table
 # =============================================================================
+
+
+def split_target(target):
+    """Return (make target, list of selected tests) of a target column."""
+    name, _, selection = target.partition("@")
+    return name, [test for test in selection.split(",") if test]
+
+
+def target_folder(target):
+    """Folder name of a target string, free of the selection separators."""
+    return re.sub(r"[^\w.-]", "_", target)
 
 
 def read_table(path):
@@ -95,9 +116,14 @@ def read_table(path):
             sys.exit(f"run_mutants: {path}:{number}: expected {len(COLUMNS)} fields, "
                      f"found {len(fields)}")
         row = dict(zip(COLUMNS, fields))
-        row["raw"] = raw
+        # The target column changes when a row gets a shorter test, so the
+        # draw is found through the columns up to the new text.
+        row["drawn"] = "\t".join(fields[:COLUMNS.index("new") + 1])
         if not row["line"].isdigit():
             sys.exit(f"run_mutants: {path}:{number}: bad line number {row['line']}")
+        name, selection = split_target(row["target"])
+        if not name.startswith("test-") or ("@" in row["target"] and not selection):
+            sys.exit(f"run_mutants: {path}:{number}: bad target {row['target']}")
         rows.append(row)
     return rows
 
@@ -131,7 +157,7 @@ def drawn_rank(root, table, row):
     was drawn, as (rank, count), or None without that history."""
     try:
         commits = subprocess.run(
-            ["git", "-C", str(root), "log", "--reverse", "--format=%H", "-S", row["raw"],
+            ["git", "-C", str(root), "log", "--reverse", "--format=%H", "-S", row["drawn"],
              "--", str(table)], capture_output=True, text=True, check=True).stdout.split()
         if not commits:
             return None
@@ -177,23 +203,42 @@ def apply_fault(copy, row):
     return number, how, None
 
 
-def run_target(copy, target, limit, log_path):
-    """Run one make target in a copy, return (status, seconds, timed_out)."""
+def run_process(command, log_path, limit, cwd=None, env=None):
+    """Run a command in its own session, return (status, CPU seconds, timed_out).
+
+    The CPU time is user and system time of the command and every process
+    below it that was waited for, which covers make and its compilers."""
     start = time.monotonic()
     with open(log_path, "w") as log:
-        process = subprocess.Popen(
-            ["make", "--no-print-directory", "-C", str(copy), target, *MAKE_VARIABLES],
-            stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
-            env={**os.environ, "MAKEFLAGS": ""})
-        try:
-            status = process.wait(timeout=limit)
-            timed_out = False
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            status = -1
-            timed_out = True
-    return status, time.monotonic() - start, timed_out
+        process = subprocess.Popen(command, cwd=cwd, env=env, stdout=log,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        timed_out = False
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.monotonic() - start > limit:
+                os.killpg(process.pid, signal.SIGKILL)
+                pid, status, usage = os.wait4(process.pid, 0)
+                timed_out = True
+                break
+            time.sleep(0.5)
+        process.returncode = -1
+    code = -1 if timed_out else os.waitstatus_to_exitcode(status)
+    return code, usage.ru_utime + usage.ru_stime, timed_out
+
+
+def run_target(copy, target, limit, log_path):
+    """Run one make target in a copy, return (status, seconds, CPU seconds, timed_out)."""
+    name, selection = split_target(target)
+    variables = [*MAKE_VARIABLES]
+    if selection:
+        variables.append(f"MUTANT_TESTS={' '.join(selection)}")
+    start = time.monotonic()
+    status, cpu, timed_out = run_process(
+        ["make", "--no-print-directory", "-C", str(copy), name, *variables], log_path, limit,
+        env={**os.environ, "MAKEFLAGS": ""})
+    return status, time.monotonic() - start, cpu, timed_out
 
 
 def build_failed(copy):
@@ -242,10 +287,10 @@ def classify(copy, status, timed_out, log_path):
 
 
 def run_proof(root, build, row, limit):
-    """Run the row's equivalence proof on its copy, return (closed, evidence)."""
+    """Run the row's equivalence proof on its copy, return (closed, evidence, CPU seconds)."""
     config = root / "dv" / "mutants" / "eqy" / f"{row['id']}.eqy"
     if not config.is_file():
-        return False, f"no proof file {config.name}"
+        return False, f"no proof file {config.name}", 0.0
     work = build / f"{row['id']}_eqy"
     if work.exists():
         shutil.rmtree(work)
@@ -253,18 +298,15 @@ def run_proof(root, build, row, limit):
     (work / "gold").symlink_to(root)
     (work / "gate").symlink_to(build / row["id"])
     log_path = build / f"{row['id']}_eqy.log"
-    with open(log_path, "w") as log:
-        try:
-            subprocess.run(["eqy", "-f", str(config), "-d", "proof", "-j", "2"], cwd=work,
-                           stdout=log, stderr=subprocess.STDOUT, timeout=limit,
-                           env={**os.environ, "TMPDIR": "/tmp"})
-        except subprocess.TimeoutExpired:
-            return False, "eqy ran out of time"
+    _, cpu, timed_out = run_process(["eqy", "-f", str(config), "-d", "proof", "-j", "2"], log_path,
+                                    limit, cwd=work, env={**os.environ, "TMPDIR": "/tmp"})
+    if timed_out:
+        return False, "eqy ran out of time", cpu
     done = [EQY_DONE.search(line) for line in log_path.read_text(errors="replace").splitlines()]
     done = [match.group(1) for match in done if match]
     if not done:
-        return False, f"eqy gave no result, see {log_path.name}"
-    return done[-1] == "PASS", f"eqy {done[-1]}, see {log_path.name}"
+        return False, f"eqy gave no result, see {log_path.name}", cpu
+    return done[-1] == "PASS", f"eqy {done[-1]}, see {log_path.name}", cpu
 
 
 def run_row(root, build, row, limit):
@@ -274,31 +316,52 @@ def run_row(root, build, row, limit):
 
     # The baseline's build goes in first with its times kept, so make rebuilds
     # only the parts of the target that read the changed file.
-    built = build / "baseline" / row["target"] / "build"
+    built = build / "baseline" / target_folder(row["target"]) / "build"
     if built.is_dir():
         shutil.copytree(built, copy / "build", symlinks=True)
     line, how, stale = apply_fault(copy, row)
     if stale:
         shutil.rmtree(copy)
-        return "stale", 0.0, stale, line
+        return "stale", 0.0, 0.0, stale, line
     row["how"] = how
     start = time.monotonic()
-    status, seconds, timed_out = run_target(copy, row["target"], limit, log_path)
+    status, seconds, cpu, timed_out = run_target(copy, row["target"], limit, log_path)
     result, evidence = classify(copy, status, timed_out, log_path)
     if result == "survived" and row["waiver"].startswith(PROOF_TAG):
-        closed, proof = run_proof(root, build, row, limit)
+        closed, proof, proof_cpu = run_proof(root, build, row, limit)
         result = "equivalent" if closed else "survived"
         evidence = f"{evidence}; {proof}"
-    return result, time.monotonic() - start, evidence, line
+        cpu += proof_cpu
+    return result, time.monotonic() - start, cpu, evidence, line
+
+
+BUILD_LOCKS = collections.defaultdict(threading.Lock)
+BUILD_LOCKS_GUARD = threading.Lock()
 
 
 def run_baseline(root, build, target, limit):
-    copy = build / "baseline" / target
-    log_path = build / "baseline" / f"{target}.log"
-    make_copy(root, copy)
-    status, seconds, timed_out = run_target(copy, target, limit, log_path)
-    result, evidence = classify(copy, status, timed_out, log_path)
-    return result == "survived", seconds, evidence
+    copy = build / "baseline" / target_folder(target)
+    log_path = build / "baseline" / f"{target_folder(target)}.log"
+    name, _ = split_target(target)
+
+    # Baselines of one make target with different selections build the same
+    # simulators, so they run one at a time and each later one starts from
+    # the build of the first that passed.
+    shared = build / "baseline" / f"{name}.build"
+    with BUILD_LOCKS_GUARD:
+        lock = BUILD_LOCKS[name]
+    with lock:
+        make_copy(root, copy)
+        if shared.is_dir():
+            shutil.copytree(shared, copy / "build", symlinks=True)
+        status, seconds, cpu, timed_out = run_target(copy, target, limit, log_path)
+        result, evidence = classify(copy, status, timed_out, log_path)
+        if result == "survived" and not shared.is_dir() and (copy / "build").is_dir():
+            shutil.copytree(copy / "build", shared, symlinks=True)
+    # A selection that names no test of the target passes nothing.
+    if result == "survived" and SUMMARY.match(evidence).group(1) == "0":
+        return False, seconds, cpu, f"no test ran ({evidence})"
+    return result == "survived", seconds, cpu, evidence
 
 
 def where(row, line):
@@ -321,7 +384,8 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--unit", action="append", default=[], help="select rows by unit")
     parser.add_argument("--target", action="append", default=[],
-                        help="select rows by test target (test-cmac or cmac)")
+                        help="select rows by test target, with or without its selection "
+                             "(test-issue, issue or test-issue@lanes4)")
     parser.add_argument("--id", action="append", default=[], help="select rows by id")
     parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=float, default=5400.0,
@@ -346,7 +410,8 @@ def main():
     targets = {name if name.startswith("test-") else f"test-{name}" for name in args.target}
     selected = [row for row in rows
                 if (not args.unit or row["unit"] in args.unit)
-                and (not targets or row["target"] in targets)
+                and (not targets or row["target"] in targets
+                     or split_target(row["target"])[0] in targets)
                 and (not args.id or row["id"] in args.id)]
     if not selected:
         sys.exit("run_mutants: no row selected")
@@ -367,6 +432,7 @@ def main():
     passing = {target: args.no_baseline
                for target in sorted(counts, key=lambda target: (-counts[target], target))}
     results = {}
+    total_cpu = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         pending = {}
 
@@ -375,7 +441,7 @@ def main():
                 if row["target"] != target:
                     continue
                 if not passing[target]:
-                    results[row["id"]] = ("skipped", 0.0, f"{target} fails without a fault", 0)
+                    results[row["id"]] = ("skipped", 0.0, 0.0, f"{target} fails without a fault", 0)
                     continue
                 pending[pool.submit(run_row, snapshot, build, row, args.timeout)] = ("row", row)
 
@@ -393,36 +459,39 @@ def main():
                 kind, item = pending.pop(future)
                 if kind == "baseline":
                     try:
-                        ok, seconds, evidence = future.result()
+                        ok, seconds, cpu, evidence = future.result()
                     except Exception as error:
-                        ok, seconds, evidence = False, 0.0, f"runner: {error}"
+                        ok, seconds, cpu, evidence = False, 0.0, 0.0, f"runner: {error}"
                     passing[item] = ok
+                    total_cpu += cpu
                     state = "passes" if ok else f"fails ({evidence})"
-                    print(f"baseline {item} {state} in {seconds:.0f} s", flush=True)
+                    print(f"baseline {item} {state} in {seconds:.0f} s, CPU {cpu:.0f} s",
+                          flush=True)
                     submit_rows(item)
                     continue
                 row = item
                 try:
                     results[row["id"]] = future.result()
                 except Exception as error:
-                    results[row["id"]] = ("error", 0.0, f"runner: {error}", 0)
-                result, seconds, evidence, line = results[row["id"]]
+                    results[row["id"]] = ("error", 0.0, 0.0, f"runner: {error}", 0)
+                result, seconds, cpu, evidence, line = results[row["id"]]
                 if result in ("killed", "equivalent") and not args.keep:
                     shutil.rmtree(build / row["id"], ignore_errors=True)
-                print(f"{row['id']} {result:<8} {row['target']:<15} {row['file']}:"
-                      f"{where(row, line)} {row['operator']} ({seconds:.0f} s) {evidence}",
-                      flush=True)
+                total_cpu += cpu
+                print(f"{row['id']} {result:<8} {row['target']:<24} {row['file']}:"
+                      f"{where(row, line)} {row['operator']} ({seconds:.0f} s, CPU {cpu:.0f} s) "
+                      f"{evidence}", flush=True)
 
     # report, in table order
     killed = failed = 0
     with open(build / "results.tsv", "w") as handle:
         handle.write("id\tresult\tunit\tkind\ttarget\tfile\tline\tused\toperator\tseconds\t"
-                     "evidence\n")
+                     "cpu_seconds\tevidence\n")
         for row in selected:
-            result, seconds, evidence, line = results[row["id"]]
+            result, seconds, cpu, evidence, line = results[row["id"]]
             handle.write("\t".join([row["id"], result, row["unit"], row["kind"], row["target"],
                                     row["file"], row["line"], str(line or ""), row["operator"],
-                                    f"{seconds:.0f}", evidence]) + "\n")
+                                    f"{seconds:.0f}", f"{cpu:.0f}", evidence]) + "\n")
             if result in ("killed", "equivalent"):
                 killed += 1
             elif not row["waiver"].strip() or result not in ("survived", "timeout"):
@@ -430,7 +499,8 @@ def main():
             else:
                 print(f"{row['id']} waived: {row['waiver']}")
 
-    print(f"{len(selected)} rows in {time.monotonic() - started:.0f} s at -j {jobs}")
+    print(f"{len(selected)} rows in {time.monotonic() - started:.0f} s at -j {jobs}, "
+          f"CPU {total_cpu:.0f} s")
     print(f"{killed} passed, {failed} failed")
     return 1 if failed else 0
 

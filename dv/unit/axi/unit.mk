@@ -51,7 +51,14 @@ AXI_VFLAGS := --binary --timing --assert \
 
 AXI_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(AXI_SEED)
 
-AXI_RUNS := $(addprefix axi_,$(AXI_CONFIGS)) $(addprefix lsu_,$(LSU_CONFIGS))
+AXI_RUNS   := $(addprefix axi_,$(AXI_CONFIGS)) $(addprefix lsu_,$(LSU_CONFIGS))
+AXI_STARVE := starve
+
+# A planted-fault run may name some of the runs (axi_small, lsu_large, starve)
+ifdef MUTANT_TESTS
+AXI_RUNS   := $(filter $(MUTANT_TESTS),$(AXI_RUNS))
+AXI_STARVE := $(filter $(MUTANT_TESTS),$(AXI_STARVE))
+endif
 
 # ==============================================================================
 # Build
@@ -80,7 +87,7 @@ $(AXI_BUILD)/lsu_%/Vtb: $(LSU_RTL) $(LSU_TB)
 AXI_STARVE_TEXT := Assertion failed in ils_axi_tb.u_arb.u_checker.a_[a-z]*_wait_bound
 AXI_WRAP_TEXT   := Assertion failed in ils_axi_tb.u_arb.u_checker.a_[a-z]*_wait_no_wrap
 .PHONY: test-axi
-test-axi: $(foreach run,$(AXI_RUNS),$(AXI_BUILD)/$(run)/Vtb)
+test-axi: $(foreach run,$(AXI_RUNS) $(if $(AXI_STARVE),axi_small),$(AXI_BUILD)/$(run)/Vtb)
 	@passed=0; failed=0; \
 	for run in $(AXI_RUNS); do \
 	  dir=$(AXI_BUILD)/$$run; \
@@ -96,16 +103,18 @@ test-axi: $(foreach run,$(AXI_RUNS),$(AXI_BUILD)/$(run)/Vtb)
 	    failed=$$((failed + $$(echo "$$summary" | cut -d' ' -f3))); \
 	  fi; \
 	done; \
-	dir=$(AXI_BUILD)/axi_small; \
-	timeout 1800 $$dir/Vtb $(AXI_RUN_FLAGS) +ignore_withhold +verilator+error+limit+2 \
-	  $(call coverage_file,axi_starve) > $$dir/starve.log 2>&1; \
-	if grep -q '$(AXI_STARVE_TEXT)' $$dir/starve.log && grep -q '$(AXI_WRAP_TEXT)' $$dir/starve.log; then \
-	  echo "starvation: wait bound and counter wrap assertions fired"; \
-	  passed=$$((passed + 1)); \
-	else \
-	  echo "starvation: wait bound or counter wrap assertion did not fire, see $$dir/starve.log"; \
-	  failed=$$((failed + 1)); \
-	fi; \
+	for run in $(AXI_STARVE); do \
+	  dir=$(AXI_BUILD)/axi_small; \
+	  timeout 1800 $$dir/Vtb $(AXI_RUN_FLAGS) +ignore_withhold +verilator+error+limit+2 \
+	    $(call coverage_file,axi_starve) > $$dir/starve.log 2>&1; \
+	  if grep -q '$(AXI_STARVE_TEXT)' $$dir/starve.log && grep -q '$(AXI_WRAP_TEXT)' $$dir/starve.log; then \
+	    echo "starvation: wait bound and counter wrap assertions fired"; \
+	    passed=$$((passed + 1)); \
+	  else \
+	    echo "starvation: wait bound or counter wrap assertion did not fire, see $$dir/starve.log"; \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	done; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 

@@ -21,7 +21,7 @@ FETCH_TB := dv/unit/fetch/ils_fetch_tb_pkg.sv \
 
 FETCH_WAIVER := dv/unit/fetch/lint.vlt
 
-FETCH_VFLAGS := --binary --timing --assert -j 0 \
+FETCH_VFLAGS := --binary --timing --assert -j $(UNIT_BUILD_JOBS) \
                 --x-assign unique --x-initial unique \
                 --top-module ils_fetch_tb -CFLAGS -O1
 
@@ -32,7 +32,7 @@ FETCH_HOST_LANES := 16 4
 
 FETCH_HOST_TB := dv/unit/fetch/ils_host_tb.sv
 
-FETCH_HOST_VFLAGS := --binary --timing --assert -j 0 \
+FETCH_HOST_VFLAGS := --binary --timing --assert -j $(UNIT_BUILD_JOBS) \
                      --x-assign unique --x-initial unique \
                      --top-module ils_host_tb -CFLAGS -O1
 
@@ -63,6 +63,11 @@ $(FETCH_BUILD)/host%/Vils_host_tb: $(FETCH_HOST_RTL) $(FETCH_HOST_TB)
 
 FETCH_RUNS := $(foreach width,$(FETCH_WIDTHS),w$(width)/Vils_fetch_tb) \
               $(foreach lanes,$(FETCH_HOST_LANES),host$(lanes)/Vils_host_tb)
+
+# A planted-fault run may name some of the runs (w128, host4)
+ifdef MUTANT_TESTS
+FETCH_RUNS := $(foreach run,$(FETCH_RUNS),$(if $(filter $(MUTANT_TESTS),$(patsubst %/,%,$(dir $(run)))),$(run)))
+endif
 
 # The simulators build side by side, because the C++ compile dominates.
 .PHONY: fetch-build

@@ -5,6 +5,11 @@
 ISSUE_BUILD := $(BUILD)/issue$(if $(filter 1,$(COVERAGE)),_coverage)
 ISSUE_LANES := 16 4 2
 
+# A planted-fault run may name some of the runs (lanes4)
+ifdef MUTANT_TESTS
+ISSUE_LANES := $(filter $(patsubst lanes%,%,$(MUTANT_TESTS)),$(ISSUE_LANES))
+endif
+
 ISSUE_RTL := rtl/ils_pkg.sv \
              rtl/ils_issue_pkg.sv \
              rtl/ils_decode.sv \
@@ -18,7 +23,7 @@ ISSUE_RTL := rtl/ils_pkg.sv \
 ISSUE_TB := dv/unit/issue/ils_issue_tb_pkg.sv \
             dv/unit/issue/tb_issue.sv
 
-ISSUE_FLAGS := --binary --timing --assert -j 0 \
+ISSUE_FLAGS := --binary --timing --assert -j $(UNIT_BUILD_JOBS) \
                --x-assign unique --x-initial unique \
                --timescale 1ns/1ps --top-module tb_issue
 

@@ -4,6 +4,11 @@
 
 PERMUTE_BUILD := $(BUILD)/permute$(if $(filter 1,$(COVERAGE)),_coverage)
 PERMUTE_LANES := 16 4 2
+
+# A planted-fault run may name some of the runs (lanes4)
+ifdef MUTANT_TESTS
+PERMUTE_LANES := $(filter $(patsubst lanes%,%,$(MUTANT_TESTS)),$(PERMUTE_LANES))
+endif
 PERMUTE_SEED  ?= 1
 
 PERMUTE_RTL := rtl/ils_pkg.sv \

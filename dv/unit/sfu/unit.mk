@@ -30,8 +30,14 @@ SFU_TB := \
 
 SFU_SIM := $(SFU_BUILD)/obj/Vils_sfu_tb
 
+# A planted-fault run may name some of the steps (sim)
+SFU_STEPS := lint sim accuracy
+ifdef MUTANT_TESTS
+SFU_STEPS := $(filter $(MUTANT_TESTS),$(SFU_STEPS))
+endif
+
 SFU_VFLAGS := \
-  --binary --timing --assert -j 0 \
+  --binary --timing --assert -j $(UNIT_BUILD_JOBS) \
   --top-module ils_sfu_tb \
   --timescale 1ns/1ps \
   --x-assign unique --x-initial unique \
@@ -46,11 +52,10 @@ SFU_VFLAGS := \
 test-sfu:
 	@mkdir -p $(SFU_BUILD)
 	@rm -f $(SFU_BUILD)/lint.log $(SFU_BUILD)/sim.log $(SFU_BUILD)/accuracy.log
-	@$(MAKE) --no-print-directory sfu-lint-log || true
-	@$(MAKE) --no-print-directory sfu-sim-log || true
-	@$(MAKE) --no-print-directory sfu-accuracy-log SFU_TARGET=test-sfu || true
-	@$(SFU_PYTHON) $(SFU_REF) summary $(SFU_BUILD)/lint.log $(SFU_BUILD)/sim.log \
-	  $(SFU_BUILD)/accuracy.log
+	@$(if $(filter lint,$(SFU_STEPS)),$(MAKE) --no-print-directory sfu-lint-log || true)
+	@$(if $(filter sim,$(SFU_STEPS)),$(MAKE) --no-print-directory sfu-sim-log || true)
+	@$(if $(filter accuracy,$(SFU_STEPS)),$(MAKE) --no-print-directory sfu-accuracy-log SFU_TARGET=test-sfu || true)
+	@$(SFU_PYTHON) $(SFU_REF) summary $(foreach step,$(SFU_STEPS),$(SFU_BUILD)/$(step).log)
 
 test-sfu-accuracy:
 	@mkdir -p $(SFU_BUILD)
