@@ -5,6 +5,7 @@
 MMSE_TB_DIR     := dv/mmse/tb
 MMSE_TB_BUILD   := $(BUILD)/mmse_top
 MMSE_TB_JOBS    ?= 2
+MMSE_TB_BUILD_JOBS ?= $(shell nproc)
 MMSE_TB_TIMEOUT ?= 900
 MMSE_ACCURACY   ?= dv/mmse/scripts/mmse_accuracy.py
 MMSE_TB_RTL_F   ?= rtl/ils_mmse.f
@@ -28,8 +29,8 @@ MMSE_TB_VFLAGS := \
   --timescale 1ns/1ps \
   --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style \
-  -j 2 -CFLAGS -O1 \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
+  -j $(MMSE_TB_BUILD_JOBS) -CFLAGS -O1 \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
   -I$(MMSE_TB_DIR)
 
 # =============================================================================
