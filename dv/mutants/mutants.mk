@@ -58,14 +58,29 @@ endif
 
 .PHONY: test-top-mutant
 
+# Verilator rewrites every file it generates, so each source that comes out
+# the same as in the build before gets its old time back before the C++
+# build. A row that starts from the fault-free build then recompiles only
+# the files that its fault changed, which for a fault outside the lane is a
+# small part of the model. The files are compiled one by one rather than in
+# groups, so that one changed file does not recompile a whole group.
 $(MUTANT_TOP_BUILD)/Vils_tb_top: $(TB_RTL_F) $(TB_CHECK_F) $(TB_RTL) $(TB_SOURCES) \
                                  $(TB_HEADERS) $(TB_DIR)/tb.mk dv/mutants/mutants.mk
-	@mkdir -p $(@D)
-	MAKEFLAGS= $(VERILATOR) $(filter-out -j 0 -CFLAGS -O1,$(TB_VFLAGS)) \
-	  -j $(MUTANT_TOP_JOBS) -MAKEFLAGS "$(MUTANT_TOP_CXX)" $(TB_DEFINES_small) \
+	@mkdir -p $(@D)/obj
+	@rm -rf $(@D)/previous
+	@mkdir -p $(@D)/previous
+	@cp -p $(@D)/obj/*.cpp $(@D)/obj/*.h $(@D)/obj/*.mk $(@D)/previous/ 2>/dev/null || true
+	MAKEFLAGS= $(VERILATOR) $(filter-out --binary -j 0 -CFLAGS -O1,$(TB_VFLAGS)) \
+	  --main --exe -j $(MUTANT_TOP_JOBS) --output-groups 0 $(TB_DEFINES_small) \
 	  -f $(TB_RTL_F) -f $(TB_CHECK_F) $(TB_SOURCES) \
 	  -Mdir $(@D)/obj -o ../Vils_tb_top > $(@D)/build.log 2>&1 || \
 	  { tail -40 $(@D)/build.log; exit 1; }
+	@for file in $(@D)/previous/*; do \
+	  [ -f "$$file" ] || continue; \
+	  if cmp -s "$$file" "$(@D)/obj/$${file##*/}"; then touch -r "$$file" "$(@D)/obj/$${file##*/}"; fi; \
+	done
+	MAKEFLAGS= $(MAKE) -C $(@D)/obj -f Vils_tb_top.mk -j $(MUTANT_TOP_JOBS) $(MUTANT_TOP_CXX) \
+	  >> $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 test-top-mutant:
 	@$(MAKE) --no-print-directory $(MUTANT_TOP_BUILD)/Vils_tb_top || \
