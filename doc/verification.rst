@@ -1024,9 +1024,22 @@ file and the structural top have no other candidate lines.
 ``make mutants`` runs every row against its target in a copy of the tree,
 and CI runs it on the whole table. A row is killed when its target fails
 through a check, an assertion or the cycle watchdog of a testbench. A build
-error or a wall-clock time-out is never a kill. Each target is run once
-without a fault first. When that run fails, the rows of the target are
-reported as skipped and fail the campaign.
+error or a wall-clock time-out is never a kill.
+
+The target column holds a make target, optionally followed by ``@`` and a
+comma-separated selection of its tests, for example ``test-issue@lanes2``
+or ``test-top-mutant@smoke:1``. The runner passes the selection to make as
+``MUTANT_TESTS``, with the commas turned into spaces, and a target that a
+row names with a selection then runs only those tests. A killed row names
+the shortest test that was found to kill it. A row that is waived or proved
+equivalent names the whole target, because only the whole target shows that
+no test kills it.
+
+Each distinct target string, selection included, is run once without a
+fault first. When that run fails or runs no test, the rows of that string
+are reported as skipped and fail the campaign. Runs of one make target with
+different selections build the same simulators, so they run one after
+another and each starts from the build of the first one that passed.
 
 A row whose old text has left its recorded line is applied at the line that
 holds the text now. When the text occurs more than once, the runner takes
@@ -1038,22 +1051,28 @@ clear of the fault flag on a start (line 165, the second of two equal
 lines), and it is applied to that line at its new place (line 168), not to
 the reset branch above it.
 
-The targets are listed below.
+The targets and the test names that a selection can hold are listed below.
+A unit target drops a name it does not know, and the top-level testbench
+fails a test it does not know, so a selection of unknown names never passes
+its fault-free run.
 
 .. table:: Mutant targets
 
-   =============== ==========================================================
-   Target          Rows
-   =============== ==========================================================
-   test-cmac       complex multiply-accumulate
-   test-sfu        special-function unit
-   test-permute    exchange and reduction tree
-   test-axi        host access, data memory and load-store unit
-   test-fetch      fetch, loop sequencer and program memory
-   test-issue      decode, scoreboard and issue
-   test-top-mutant register file, accumulators, host registers, run control,
-                   lane and structural top
-   =============== ==========================================================
+   =============== ============================================ ====================================
+   Target          Rows                                         Selection names
+   =============== ============================================ ====================================
+   test-cmac       complex multiply-accumulate                  none, one run
+   test-sfu        special-function unit                        ``lint``, ``sim``, ``accuracy``
+   test-permute    exchange and reduction tree                  ``lanes16``, ``lanes4``, ``lanes2``
+   test-axi        host access, data memory and load-store unit ``axi_large``, ``axi_small``,
+                                                                ``axi_formal``, ``lsu_large``,
+                                                                ``lsu_small``, ``starve``
+   test-fetch      fetch, loop sequencer and program memory     ``w512``, ``w128``, ``host16``,
+                                                                ``host4``
+   test-issue      decode, scoreboard and issue                 ``lanes16``, ``lanes4``, ``lanes2``
+   test-top-mutant register file, accumulators, host registers, test:seed, as in its own list
+                   run control, lane and structural top
+   =============== ============================================ ====================================
 
 ``test-top-mutant`` builds the small top-level testbench and runs 28
 directed and random top-level tests, two at a time, with a limit of 300 s
@@ -1061,15 +1080,23 @@ per test. It starts no further test once one has failed, except when that
 test ran out of time. The short tests that catch the most rows (smoke,
 fault_record, selfcheck, random seed 1, axi_strobes) run first.
 
-The campaign is kept short in four ways:
+The campaign is kept short in these ways:
 
+* A killed row runs only its selection, which for a unit bench is one
+  build of one configuration.
 * Every build of the campaign is compiled with ``-O1`` for the fast paths of
-  the generated model and ``-O0`` for its slow paths.
+  the generated model and ``-O0`` for its slow paths, and a unit bench build
+  takes two Verilator jobs, because rows run side by side.
 * Each copy starts from the build of its target's fault-free run, with the
   file times kept, so make rebuilds only the parts that read the changed
   file.
 * A top-level row stops at its first failing test.
 * The targets with the most rows start first.
+
+Each result line gives the wall-clock time and the CPU time (user and
+system, of make and everything it started) of the row, and the last lines
+give the same for the whole campaign. ``results.tsv`` in the campaign folder
+holds both for every row.
 
 5.3 Results
 -----------
@@ -1124,7 +1151,84 @@ folder to start from. The whole table took 2,328 s with ``make mutants`` at
 ``-j 8`` on the shared machine, which misses the aim of 15 minutes. No run
 on a quiet machine has been timed.
 
-5.4 Survivors and waivers
+5.4 Test selections
+-------------------
+
+The selection of each killed row of the core was found by running the row
+against the cheapest run of its target that was expected to reach the
+fault, and was kept only when that run killed the row. Each target string
+passed its fault-free run first. The rows were run with the runner at
+``-j 1`` and ``-j 2`` on a machine shared with other work (load average 15
+to 28 on eight cores), so the wall-clock times are longer than on an idle
+machine. The CPU time is that of the row alone. The results are listed
+below.
+
+.. table:: Selections of the core rows
+
+   ===== ==================================== ====== ====== ==========================================
+   Row   Target                               Time   CPU    Killed by
+   ===== ==================================== ====== ====== ==========================================
+   m01   ``test-issue@lanes2``                204 s  137 s  issue checks (bundle never issued)
+   m03   ``test-permute@lanes2``              23 s   18 s   reduction result
+   m04   ``test-issue@lanes2``                198 s  132 s  issue checks (21 of 113 failed)
+   m05   ``test-axi@lsu_small``               24 s   18 s   load-store bench (load data)
+   m07   ``test-issue@lanes2``                186 s  125 s  issue checks (bundle never issued)
+   m09   ``test-fetch@w128``                  133 s  98 s   fetch bench (queue entry)
+   m10   ``test-sfu@sim``                     34 s   24 s   bound checker assertion
+   m11   ``test-issue@lanes2``                189 s  128 s  issue checks (bundle never issued)
+   m12   ``test-issue@lanes2``                201 s  142 s  issue checks (bundle never issued)
+   m14   ``test-fetch@w128``                  146 s  105 s  fetch bench watchdog (no entry)
+   m15   ``test-issue@lanes2``                196 s  139 s  issue checks (bundle never issued)
+   m16   ``test-issue@lanes2``                179 s  131 s  issue checks (all 113 failed)
+   m17   ``test-axi@axi_small``               165 s  126 s  host bench (transfer in reset)
+   m18   ``test-issue@lanes2``                187 s  134 s  issue checks (post value)
+   m19   ``test-issue@lanes2``                174 s  128 s  issue checks (1 of 113 failed)
+   m20   ``test-sfu@sim``                     50 s   36 s   reciprocal results
+   m22   ``test-axi@axi_small``               158 s  123 s  arbiter checker assertion
+   m23   ``test-sfu@sim``                     41 s   30 s   reciprocal results
+   m24   ``test-axi@axi_small``               160 s  120 s  read checker assertion
+   m25   ``test-fetch@w128``                  120 s  105 s  fetch checker assertion
+   m26   ``test-sfu@sim``                     35 s   27 s   conversion results
+   m27   ``test-sfu@sim``                     37 s   28 s   reciprocal results
+   m28   ``test-axi@axi_small``               160 s  119 s  read checker assertion
+   m29   ``test-permute@lanes2``              29 s   22 s   reduction result
+   m32   ``test-axi@lsu_small``               23 s   18 s   load-store bench (sub-bank claim)
+   m37   ``test-axi@lsu_small``               22 s   19 s   load-store bench (store mask)
+   m31   ``test-top-mutant@fault_record:1``   188 s  n/a    fault_record (FAULT held a cause)
+   m33   ``test-top-mutant@smoke:1``          296 s  n/a    smoke (register write values)
+   m34   ``test-top-mutant@random:1``         316 s  n/a    random seed 1 (accumulator values)
+   m35   ``test-top-mutant@smoke:1``          367 s  n/a    smoke (stopped with status 1)
+   m38   ``test-top-mutant@random:1``         291 s  n/a    random seed 1 (host read data)
+   m39   ``test-top-mutant@smoke:1``          348 s  n/a    smoke (register write values)
+   m40   ``test-top-mutant@smoke:1``          313 s  n/a    smoke (register write values)
+   m41   ``test-top-mutant@smoke:1``          316 s  n/a    smoke (STATUS after the run)
+   m42   ``test-top-mutant@smoke:1``          329 s  n/a    smoke (register write values)
+   m43   ``test-top-mutant@random:1``         283 s  n/a    random seed 1 (accumulator values)
+   m44   ``test-top-mutant@random:1``         206 s  n/a    random seed 1 (accumulator values)
+   ===== ==================================== ====== ====== ==========================================
+
+The twelve top-level rows with their four fault-free runs took 3,337 s of
+CPU in all. They were run before the runner recorded CPU time per row, and
+with
+the earlier build of the mutant model, which compiled the whole model at
+``-O1`` in four groups for every row. That build now compiles the model at
+``-O0``, file by file, and gives each generated file that a fault leaves
+unchanged its old time, so a row recompiles only what its fault changed.
+With m35 applied to a copy that held the fault-free build, one file was
+recompiled and the row took 42 s (37 s of CPU) and was killed by the smoke
+test. The fault-free build itself took 384 s of CPU, with the smoke test,
+against 289 s for the grouped build at ``-O0`` with all 28 tests.
+
+The rows of the complex MAC keep their target, which is one run. The waived
+rows (m02, m06) and the rows with a proof (m36, m67) keep the whole target,
+because only the whole target shows that no test kills them. The MMSE rows
+(m45 to m74) keep the whole unit target of their unit. The proof of m67
+closed in 120 s (95 s of CPU) through the runner on the same machine. It
+joins the bits of each net into one partition and keeps the fill flag and
+the row write strobe matched, so that the beat register is proved apart
+from the ingress state machine.
+
+5.5 Survivors and waivers
 -------------------------
 
 A survivor gets a new test that kills it, or an equivalence proof with eqy.

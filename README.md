@@ -76,13 +76,20 @@ make test-gates     # gate-level run of the small build in Icarus
 ```
 
 The CI test command is `bash .ci/run`, which installs the Python packages
-and runs lint, elab, `test COVERAGE=1`, coverage, formal and mutants. A
-full run on a clean clone of the tree before the MMSE block, with an empty
-HOME on an otherwise idle eight-core machine, passed in 1,343 s, split as
-below. The run with the MMSE block has not been timed on an idle machine
-(see the known issues).
+and then starts four steps side by side: lint with elab, formal, `test
+COVERAGE=1` followed by coverage, and mutants. Each step writes its own log
+under `build/ci`. When every step has ended, the logs are printed in the
+order lint and elab, test, coverage, formal and mutants, each closed by the
+step's wall-clock and CPU time, and any failed step fails the run. The test step ends with a plain `N passed, M failed`
+line over its targets.
 
-| Step | Time |
+Before the MMSE block, when the steps still ran one after another, a full
+run on a clean clone with an empty HOME on an otherwise idle eight-core
+machine passed in 1,343 s, split as below. The run with the MMSE block and
+the side-by-side steps has not been timed on an idle machine (see the known
+issues).
+
+| Step (run one after another) | Time |
 |------|------|
 | `make -j8 lint elab` | 75 s |
 | `make test COVERAGE=1` | 396 s |
@@ -364,10 +371,16 @@ or a feature not yet built.
   between units, has not finished in a session.
 - CI time with the MMSE block was measured only on a machine shared with a
   synthesis run and equivalence proofs: `make -j8 lint elab` took 458 s and
-  `make test COVERAGE=1` 2,118 s there. The elaboration of the MMSE block
-  (about five minutes of Yosys) and the build of its top-level testbench
-  are the longest single jobs, and the whole run is expected to exceed the
-  half-hour aim on an idle machine.
+  `make test COVERAGE=1` 2,118 s there, with the steps run one after
+  another. The side-by-side run of `.ci/run` has not been timed as a whole.
+  The planted-fault rows of the core were timed one by one on a shared
+  machine (load average 15 to 28 on eight cores), with their CPU time, and
+  are listed in the Ilsan-VDSP Verification document, section 5.4. The MMSE
+  rows still run their whole unit target, and one fault-free run of each
+  MMSE unit target in the campaign's settings took 45 s to 145 s of CPU
+  there.
+  The elaboration of the MMSE block (about five minutes of Yosys) remains
+  the longest single job of lint and elab.
   `make coverage` and its figures cover the core's RTL only.
 - MMSE block: `s_axis_chan_tready` is decoded from the ingress state,
   ENABLE and the free-slot flag rather than driven by one flop. It has no
