@@ -122,7 +122,7 @@ def read_table(path):
         if not row["line"].isdigit():
             sys.exit(f"run_mutants: {path}:{number}: bad line number {row['line']}")
         name, selection = split_target(row["target"])
-        if not name.startswith("test-") or ("@" in row["target"] and not selection):
+        if not name or ("@" in row["target"] and not selection):
             sys.exit(f"run_mutants: {path}:{number}: bad target {row['target']}")
         rows.append(row)
     return rows
@@ -223,6 +223,7 @@ def run_process(command, log_path, limit, cwd=None, env=None):
                 timed_out = True
                 break
             time.sleep(0.5)
+        # reaped by wait4, so Popen must not wait for it again
         process.returncode = -1
     code = -1 if timed_out else os.waitstatus_to_exitcode(status)
     return code, usage.ru_utime + usage.ru_stime, timed_out
