@@ -1217,7 +1217,13 @@ unchanged its old time, so a row recompiles only what its fault changed.
 With m35 applied to a copy that held the fault-free build, one file was
 recompiled and the row took 42 s (37 s of CPU) and was killed by the smoke
 test. The fault-free build itself took 384 s of CPU, with the smoke test,
-against 289 s for the grouped build at ``-O0`` with all 28 tests.
+against 289 s for the grouped build at ``-O0`` with all 28 tests. Through
+the runner at ``-j 2`` on the same machine, the fault-free run of
+``test-top-mutant@smoke:1`` took 429 s of CPU, m41 (run control) 58 s and
+m39 (lane) 453 s. The fault of m39 changes 45 generated
+files, nearly all of the lane code, and compiling them one by one
+costs more than in groups. m40 changes 46 files. m34, m43 and m44 change 13
+and m42 four, and their cost with this build was not measured.
 
 The rows of the complex MAC keep their target, which is one run. The waived
 rows (m02, m06) and the rows with a proof (m36, m67) keep the whole target,
