@@ -179,6 +179,108 @@ module ils_mmse_csr_checker
   assert property (@(posedge clk) disable iff (!rst_n) ar_take |=> s_axil_rvalid)
   else $error("ils_mmse_csr: read taken and not answered");
 
+  // ===========================================================================
+  // Response codes in request order
+  // ===========================================================================
+
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned INDEX_W = $clog2(QUEUE_DEPTH);
+
+  // Offsets of the register map, by word
+  function automatic logic listed(logic [AXIL_ADDR_W-3:0] word);
+    logic [AXIL_ADDR_W-1:0] offset;
+    offset = {word, 2'b00};
+    return offset inside {REG_ID, REG_CONTROL, REG_STATUS, REG_ERROR, REG_IRQ_ENABLE}
+        || (offset >= REG_CYCLES && offset <= REG_STALL_OUTPUT);
+  endfunction
+
+  // bits that read as zero
+  function automatic logic [AXIL_DATA_W-1:0] unused_bits(logic [AXIL_ADDR_W-3:0] word);
+    logic [AXIL_ADDR_W-1:0] offset;
+    offset = {word, 2'b00};
+    case (offset)
+      REG_CONTROL:               return ~AXIL_DATA_W'(32'h1);
+      REG_STATUS:                return ~AXIL_DATA_W'(32'h3);
+      REG_ERROR, REG_IRQ_ENABLE: return ~AXIL_DATA_W'((1 << ERROR_W) - 1);
+      default:                   return listed(word) ? '0 : '1;
+    endcase
+  endfunction
+
+  // Address and data of the writes taken, oldest first, popped by the B
+  // handshake
+  logic [QUEUE_DEPTH-1:0] aw_listed_q;
+  logic [QUEUE_DEPTH-1:0] aw_listed_next;
+  logic [QUEUE_DEPTH-1:0] w_whole_q;
+  logic [QUEUE_DEPTH-1:0] w_whole_next;
+  logic [    INDEX_W-1:0] aw_index;
+  logic [    INDEX_W-1:0] w_index;
+  logic [            1:0] write_resp;
+  logic [            1:0] read_resp_q;
+  logic [AXIL_DATA_W-1:0] read_zero_q;
+  logic                   read_id_q;
+
+  always_comb begin
+    aw_listed_next = aw_listed_q;
+    w_whole_next   = w_whole_q;
+    aw_index       = INDEX_W'(aw_open_q);
+    w_index        = INDEX_W'(w_open_q);
+    if (b_take) begin
+      aw_listed_next = aw_listed_q >> 1;
+      w_whole_next   = w_whole_q >> 1;
+      aw_index       = INDEX_W'(aw_open_q - 1'b1);
+      w_index        = INDEX_W'(w_open_q - 1'b1);
+    end
+    if (aw_take) begin
+      aw_listed_next[aw_index] = listed(s_axil_awaddr[AXIL_ADDR_W-1:2]);
+    end
+    if (w_take) begin
+      w_whole_next[w_index] = s_axil_wstrb == '1;
+    end
+    if (!aw_listed_q[0]) begin
+      write_resp = RESP_DECERR;
+    end else if (!w_whole_q[0]) begin
+      write_resp = RESP_SLVERR;
+    end else begin
+      write_resp = RESP_OKAY;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_listed_q <= '0;
+      w_whole_q   <= '0;
+      read_resp_q <= RESP_OKAY;
+      read_zero_q <= '0;
+      read_id_q   <= 1'b0;
+    end else begin
+      aw_listed_q <= aw_listed_next;
+      w_whole_q   <= w_whole_next;
+      if (ar_take) begin
+        read_resp_q <= listed(s_axil_araddr[AXIL_ADDR_W-1:2]) ? RESP_OKAY : RESP_DECERR;
+        read_zero_q <= unused_bits(s_axil_araddr[AXIL_ADDR_W-1:2]);
+        read_id_q   <= {s_axil_araddr[AXIL_ADDR_W-1:2], 2'b00} == REG_ID;
+      end
+    end
+  end
+
+  a_bresp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> s_axil_bresp == write_resp)
+  else $error("ils_mmse_csr: write response %0d, expected %0d", s_axil_bresp, write_resp);
+
+  a_rresp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> s_axil_rresp == read_resp_q)
+  else $error("ils_mmse_csr: read response %0d, expected %0d", s_axil_rresp, read_resp_q);
+
+  a_rdata_unused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_rvalid |-> (s_axil_rdata & read_zero_q) == '0)
+  else $error("ils_mmse_csr: read data %08h has unused bits set", s_axil_rdata);
+
+  a_rdata_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_rvalid && read_id_q |-> s_axil_rdata == 32'h0100_1040)
+  else $error("ils_mmse_csr: ID read as %08h", s_axil_rdata);
+
   a_open_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     aw_open_q <= 2 && w_open_q <= 2 && ar_open_q <= 1)

@@ -13,6 +13,7 @@ module ils_mmse_slot_checker
   input logic              chan_hbuf_take,
   input logic              chan_hbuf_we,
   input logic [SLOT_W-1:0] chan_hbuf_slot,
+  input logic [ ROW_W-1:0] chan_hbuf_row,
   input logic              gram_hbuf_re,
   input logic [SLOT_W-1:0] gram_hbuf_slot,
   input logic              weight_hbuf_re,
@@ -27,6 +28,7 @@ module ils_mmse_slot_checker
 );
 
   localparam int unsigned ALLOCATED_W = $clog2(SLOTS + 1) + 1;
+  localparam int unsigned TAKEN_W = $clog2(SLOTS + 1);
 
   // ===========================================================================
   // Slot owners
@@ -66,6 +68,48 @@ module ils_mmse_slot_checker
         take_slot_q                  <= hbuf_chan_free_slot;
       end
       allocated_q <= allocated_q + ALLOCATED_W'(chan_hbuf_take) - ALLOCATED_W'(weight_hbuf_release);
+    end
+  end
+
+  // slots taken and not yet passed to Gram, oldest first
+  logic [  SLOTS-1:0][SLOT_W-1:0] taken_q;
+  logic [  SLOTS-1:0][SLOT_W-1:0] taken_next;
+  logic [TAKEN_W-1:0]             taken_count_q;
+  logic [TAKEN_W-1:0]             taken_count_next;
+
+  always_comb begin
+    taken_next       = taken_q;
+    taken_count_next = taken_count_q;
+    if (handover && taken_count_q != '0) begin
+      for (int entry = 0; entry < SLOTS - 1; entry++) begin
+        taken_next[entry] = taken_q[entry+1];
+      end
+      taken_count_next = taken_count_q - 1'b1;
+    end
+    if (chan_hbuf_take && taken_count_next < TAKEN_W'(SLOTS)) begin
+      taken_next[taken_count_next[SLOT_W-1:0]] = hbuf_chan_free_slot;
+      taken_count_next                         = taken_count_next + 1'b1;
+    end
+  end
+
+  // rows written since each slot was taken
+  logic [SLOTS-1:0][ANTENNAS-1:0] rows_written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q        <= '0;
+      taken_count_q  <= '0;
+      rows_written_q <= '0;
+    end else begin
+      taken_q       <= taken_next;
+      taken_count_q <= taken_count_next;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (chan_hbuf_take && hbuf_chan_free_slot == SLOT_W'(slot)) begin
+          rows_written_q[slot] <= '0;
+        end else if (chan_hbuf_we && chan_hbuf_slot == SLOT_W'(slot)) begin
+          rows_written_q[slot][chan_hbuf_row] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -150,6 +194,29 @@ module ils_mmse_slot_checker
     handover |-> owner_q[chan_gram_set.slot] == OWNER_INGRESS)
   else $error("ils_mmse_chan: record of slot %0d passed to Gram twice", chan_gram_set.slot);
 
+  a_record_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) chan_gram_valid |-> taken_count_q != '0)
+  else $error("ils_mmse_chan: set record offered to Gram with no slot taken for it");
+
+  a_handover_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    handover |-> chan_gram_set.slot == taken_q[0])
+  else
+    $error(
+      "ils_mmse_chan: record of slot %0d passed to Gram, slot %0d was taken first",
+      chan_gram_set.slot,
+      taken_q[0]
+    );
+
+  a_handover_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    handover |-> rows_written_q[chan_gram_set.slot] == '1)
+  else
+    $error(
+      "ils_mmse_chan: record of slot %0d passed to Gram before every row was written",
+      chan_gram_set.slot
+    );
+
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) chan_queue_push |-> chan_queue_ready)
   else $error("ils_mmse_chan: set record pushed into a full queue");
@@ -172,6 +239,7 @@ bind ils_mmse ils_mmse_slot_checker u_slot_checker (
   .chan_hbuf_take          (chan_hbuf_take),
   .chan_hbuf_we            (chan_hbuf_we),
   .chan_hbuf_slot          (chan_hbuf_slot),
+  .chan_hbuf_row           (chan_hbuf_row),
   .gram_hbuf_re            (gram_hbuf_re),
   .gram_hbuf_slot          (gram_hbuf_slot),
   .weight_hbuf_re          (weight_hbuf_re),

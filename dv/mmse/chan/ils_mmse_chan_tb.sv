@@ -123,6 +123,7 @@ module ils_mmse_chan_tb;
     .chan_hbuf_take          (chan_hbuf_take),
     .chan_hbuf_we            (chan_hbuf_we),
     .chan_hbuf_slot          (chan_hbuf_slot),
+    .chan_hbuf_row           (chan_hbuf_row),
     .gram_hbuf_re            (gram_hbuf_re),
     .gram_hbuf_slot          (gram_hbuf_slot),
     .weight_hbuf_re          (weight_hbuf_re),
