@@ -134,11 +134,215 @@ testbenches. m67 changes the reset value of the ingress row counter, which
 is read only after a descriptor has cleared it, and the eqy proof
 ``dv/mutants/eqy/m67.eqy`` shows the changed unit equivalent at its ports.
 
-4 Not yet run
+4 Formal proofs
+===============
+
+The proofs run with SymbiYosys and are started by ``make formal`` through
+the target ``formal-mmse-stream``. Each harness instantiates the product RTL
+unchanged and states its properties as immediate assertions over harness
+state. Every property is also a concurrent assertion in a bound checker, so
+it runs in the unit testbench of its unit and in every top-level test. Reset
+is asserted in the first cycle and may be asserted again in any later cycle.
+
+A proof target fails when ``sby`` is missing, when a property fails, when the
+engine returns no decision, when the run reaches its time limit of 600 s, or
+when the status of the run cannot be read. Each target prints its engine, its
+bound and its run time with its result. The proofs are listed below. Run
+times are wall-clock times of one run of ``make formal-mmse-stream`` on a
+shared eight-core machine with a load average of about 20.
+
+.. table:: MMSE proofs
+
+   ============================== ===================== ============== ============== ======
+   Target                         Property              Engine         Depth          Time
+   ============================== ===================== ============== ============== ======
+   ``formal-mmse-stream-slot``    Slot ownership        smtbmc yices   unbounded      4 s
+                                                                       (1-induction)
+   ``formal-mmse-stream-csr``     Register responses    abc pdr        unbounded      3 s
+   ============================== ===================== ============== ============== ======
+
+Both proofs run at the full size of the block: four slots, 64 rows and the
+full register map.
+
+4.1 Slot ownership
+------------------
+
+The harness ``ils_mmse_slot_formal`` holds ``ils_mmse_chan`` and
+``ils_mmse_hbuf``. The channel stream, ``ENABLE``, the time stamp and Gram's
+ready are free inputs, and the stream need not follow the AXI4-Stream rules.
+Gram, the inversion and the weight stage are replaced by free inputs. They
+take set records, pass sets on, read slots and release them at any time and
+in any order, constrained only by the hand-over rules of the Ilsan-MMSE
+Architecture, section 2: a slot travels with its set, and a stage passes on,
+reads and releases only the slots of the sets it holds. The harness keeps
+the owner of each slot (free, ingress, Gram, inversion or weight stage) from
+the take, the record hand-over to Gram, the two stage hand-overs and the
+release, and a list of the slots taken and not yet handed to Gram, oldest
+first. The proof therefore covers ingress and buffer for every legal
+behaviour of the stages behind them.
+
+The properties and their concurrent twins in ``ils_mmse_slot_checker`` are
+listed below.
+
+.. table:: Slot properties
+
+   ========================================== ==========================================================
+   Concurrent twin                            Property
+   ========================================== ==========================================================
+   ``a_offer_free``                           The offered slot is free
+   ``a_offer_any``                            A slot is offered whenever one is free
+   ``a_take_offered``, ``a_take_free``        A slot is taken only while it is offered
+   ``a_write_owned``                          Ingress writes only the slot of the set it is receiving,
+                                              and only while it owns it
+   ``a_record_taken``                         A set record is offered to Gram only for a slot taken and
+                                              not yet handed over
+   ``a_handover_order``, ``a_handover_owned`` Records reach Gram in the order their slots were taken,
+                                              each once, while ingress owns the slot
+   ``a_handover_written``                     Every row of the slot is written when its record reaches
+                                              Gram
+   ``a_record_hold``                          A record offered to Gram is held with its slot until taken
+   ``a_slot_count``, ``a_queue_room``         No slot is taken while four sets wait for Gram
+   ========================================== ==========================================================
+
+Together these give the ownership rules of the Ilsan-MMSE Architecture,
+section 2.1. A slot has one owner at a time, because it is taken only when
+free and changes owner only through the hand-overs. No unit addresses a slot
+it does not own, because ingress writes only the slot it took for the set
+under way, and every record carries the slot of its own set, so a stage
+that reads the slot of the record it holds reads its own slot. Every slot
+taken is handed to Gram exactly once, and after the weight stage releases it
+the buffer offers it again. The written-row check follows one row, chosen by
+a free input held constant after reset (``pick_row``), so it holds for every
+row.
+
+Two abstractions are made, because no property depends on channel data.
+TDATA is free, and the read data of the four slot RAMs is cut to a free
+value (``cutpoint`` in ``slot.sby``), so the RAM arrays drop out of the
+model.
+
+The proof closes by one step of induction over the helper invariants below.
+They refer to design state and have no concurrent twin.
+
+.. table:: Slot helper invariants
+
+   ============================== ==================================================================
+   Invariant                      Meaning
+   ============================== ==================================================================
+   Free list                      The allocation flags of the buffer match the harness owners, and
+                                  the offered slot is the lowest free one
+   Record queue                   Count, pointers and flags of the ingress record queue agree, and
+                                  its entries carry the slots of the harness list in order
+   Set under way                  The harness list holds the queued records and, while a packet is
+                                  received or its last row is written, the slot of the set under way
+   Row counter                    The row counter is zero between packets and while dropping, and a
+                                  pending row write is for the row before the counter
+   Written rows                   The chosen row is written in every queued slot, and in the slot of
+                                  the set under way exactly when the row counter has passed it and
+                                  its write is not pending
+   ============================== ==================================================================
+
+The proof has these limits.
+
+* The reads of Gram and the weight stage are assumed to follow the rules.
+  ``a_gram_read_owned``, ``a_weight_read_owned`` and ``a_readers_apart``
+  check them in the top-level tests.
+* The data stored in a slot and the read return path of the buffer are not
+  covered. ``test-mmse-chan`` checks them.
+
+4.2 Register port
+-----------------
+
+The harness ``ils_mmse_csr_formal`` holds ``ils_mmse_csr`` with every input
+free. The master need not hold VALID or its payload, and BREADY and RREADY
+may stay low for any time. The harness keeps, for each write address and
+each write data beat taken, whether the offset is listed in the register map
+and whether all four strobes are set, oldest first and popped by the B
+handshake, and for the read taken its expected response and the bits that
+must read as zero. The expected values come from the register map of the
+Ilsan-MMSE Interface Specification, section 9.1.
+
+The properties and their concurrent twins in ``ils_mmse_csr_checker`` are
+listed below.
+
+.. table:: Register port properties
+
+   ============================================== ==========================================================
+   Concurrent twin                                Property
+   ============================================== ==========================================================
+   ``a_open_bound``                               At most two write addresses, two write data beats and one
+                                                  read are taken and not yet answered
+   ``a_b_requested``                              BVALID only with a write whose address and data are taken
+   ``a_bresp_expected``                           BRESP of the oldest write is DECERR for an offset not
+                                                  listed, otherwise SLVERR for a strobe other than all four
+                                                  bytes, otherwise OKAY
+   ``a_r_requested``                              RVALID only with a read taken
+   ``a_rresp_expected``                           RRESP is OKAY for a listed offset and DECERR otherwise
+   ``a_rdata_unused``, ``a_rdata_id``             Unused bits and the data of a DECERR read are zero, and ID
+                                                  reads 0x0100_1040
+   ``a_b_hold``, ``a_r_hold``                     BVALID and RVALID are held, with a stable response, until
+                                                  taken
+   ``a_b_answered``                               A write has BVALID by the second cycle after the later of
+                                                  its address and data handshakes, or after the B handshake
+                                                  of the response ahead of it
+   ``a_r_answered``                               A read has RVALID in the cycle after its address handshake
+   ============================================== ==========================================================
+
+Each B handshake retires the oldest write and each R handshake the read, and
+every response is checked against the oldest request open, so every request
+is answered once and in order. The bound turns this into the answer of
+every request: with the master ready, a write is answered within two cycles
+and a read within one. The Interface Specification gives no response time
+for the register port, so the bounds are those of the block as built, in
+which a write waits only for the response ahead of it to leave. A change that
+adds a cycle to either channel fails the proof.
+
+Only response codes and fixed data are proved. The values held by the
+registers (``ENABLE``, the sticky errors, ``IRQ_ENABLE`` and the counters)
+are checked by ``test-mmse-csr``. The proof needs no helper invariant.
+
+4.3 Planted faults in the proofs
+--------------------------------
+
+Each proof was run against a copy of the RTL with one planted fault and
+failed as expected. Every fault is a one-line edit in the copy, which is
+selected with ``FORMAL_MMSE_STREAM_RTL``. Each faulty copy was also run from
+reset by bounded model checking with the helper invariants left out, to
+show which property of the specification fails and when. The slot runs used
+abc bmc3 to a depth of 80 steps (90 for the release fault) and the register
+runs smtbmc yices to 20 steps. Steps count from the reset cycle as step 0.
+
+.. table:: Planted faults
+
+   ======== ================================================ ================ ============================================
+   Proof    Fault                                            Proof result     From reset, properties only
+   ======== ================================================ ================ ============================================
+   Slot     Buffer ignores the take (``take_mask`` bit held  Fails in the     The offered slot is owned by ingress, step 2
+            at 0)                                            induction step
+   Slot     Buffer picks the lowest free slot from the       Fails in the     The offered slot is owned by ingress, step 2
+            current allocation instead of the next one       induction step
+   Slot     Ingress writes the offered slot instead of its   Fails in the     Write to a slot other than the set's and
+            own                                              induction step   not owned by ingress, step 3
+   Slot     Ingress pushes the record in the cycle of the    Fails in the     Record reaches Gram before its last row is
+            last row rather than after it                    induction step   written, step 66
+   Slot     Buffer ignores the release                       Fails in the     Not reached in 90 steps, because the lost
+                                                             induction step   slot shows only once all four slots are in
+                                                                              use. With the helper invariants kept, the
+                                                                              allocation invariant fails at step 71, after
+                                                                              the first release
+   Register Strobe test inverted, so a whole write answers   Fails at step 3  BRESP code, step 3
+            SLVERR
+   Register Write fires while the response ahead of it       Fails at step 5  BRESP code and B hold, step 5
+            waits
+   Register STATUS decoded as an unlisted offset             Fails at step 2  RRESP code, step 2
+   Register Write waits for RVALID to be low                 Fails at step 3  Write bound, step 3
+   Register RVALID dropped without RREADY                    Fails at step 3  R hold and read bound, step 3
+   ======== ================================================ ================ ============================================
+
+5 Not yet run
 =============
 
-Code coverage, the formal proofs and a gate-level run of the block are not
-yet in place. The inversion smoke testbench
-(``test-mmse-inv-smoke``) runs by hand only, because ``test-mmse-inv`` covers
-the same cases against the model. ``make lint`` checks that the committed
-micro-op table matches its generator.
+Code coverage and a gate-level run of the block are not yet in place, and
+only the channel buffer slots and the register port have formal proofs. The
+inversion smoke testbench (``test-mmse-inv-smoke``) runs by hand only,
+because ``test-mmse-inv`` covers the same cases against the model. ``make
+lint`` checks that the committed micro-op table matches its generator.

@@ -289,6 +289,8 @@ those of the requirements.
 | Inversion, worst error of B and of the per-layer values against NumPy float64 (185 sets) | 2.9e-5 and 3.1e-5 | 1e-3 | `test-mmse-inv` |
 | Gram and weight stages, sets back to back | 577 and 1,024 cycles per set | 1,024 | `test-mmse-gram`, `test-mmse-weight` |
 | Outputs, info records and registers against the reference model | bit exact in all 20 tests | bit exact | `test-mmse-top` |
+| Channel buffer slots: one owner at a time, only the owner addresses a slot, every slot taken passed to Gram once and offered again after its release | proved, unbounded (1-induction, smtbmc yices), 4 s | proved | `formal-mmse-stream-slot` |
+| AXI4-Lite register port: every request answered once, in order, with its OKAY, SLVERR or DECERR response, writes within 2 cycles and reads within 1 cycle of the master being ready | proved, unbounded (abc pdr), 3 s | proved | `formal-mmse-stream-csr` |
 | Planted faults of the block, rows m45 to m74 | 29 killed, m67 proved equivalent with eqy | every row killed or proved equivalent | `mutants` |
 
 ### Synthesis
@@ -332,7 +334,8 @@ known data corruption or a hang.
 
 The MMSE detector and precoder is not released. Every unit is in RTL and
 the block runs end to end at the top level in both modes, but its layout,
-code coverage, formal proofs and gate-level run are not yet done.
+code coverage and gate-level run are not yet done, and only the channel
+buffer slots and the register port have formal proofs.
 
 ## Known issues
 
@@ -358,7 +361,8 @@ or a feature not yet built.
   (`formal-axi-arb_grant`).
 - Area: one lane is about 219,000 cells after synthesis, 138,000 of them in
   the 24 FMAs of its two complex MAC slots.
-- MMSE block: no layout, code coverage, formal proof or gate-level run yet.
+- MMSE block: no layout, code coverage or gate-level run yet, and formal
+  proofs only of the channel buffer slots and the register port.
   Synthesis and timing figures come from each unit synthesized alone. The
   whole-block run (`make synth-timing-mmse`), which also times the paths
   between units, has not finished in a session.
@@ -372,6 +376,12 @@ or a feature not yet built.
 - MMSE block: `s_axis_chan_tready` is decoded from the ingress state,
   ENABLE and the free-slot flag rather than driven by one flop. It has no
   path from an input port.
+- MMSE block: the slot proof replaces Gram, the inversion and the weight
+  stage by free inputs that keep the hand-over rules, and it cuts the slot
+  RAM data, so the data in a slot and the stages' own reads are checked
+  only in simulation. The Interface Specification gives no response time
+  for the register port, so the proof bounds a write at 2 cycles and a
+  read at 1 cycle, the response times of the block as built.
 - MMSE block: an output's error against float64 includes its final rounding
   to Q15, so the 1e-3 accuracy target holds only for outputs well above a
   few hundred LSB. The accuracy test uses symbols and samples of that size.
