@@ -338,6 +338,12 @@ runs smtbmc yices to 20 steps. Steps count from the reset cycle as step 0.
    Register RVALID dropped without RREADY                    Fails at step 3  R hold and read bound, step 3
    ======== ================================================ ================ ============================================
 
+Two of the faults were also run against the unit testbenches, to show that
+the concurrent twins added for these proofs fire in simulation. With the
+record pushed in the cycle of the last row, ``test-mmse-chan`` stops on
+``a_handover_written``. With the strobe test inverted, ``test-mmse-csr``
+stops on ``a_bresp_expected``.
+
 5 Not yet run
 =============
 
