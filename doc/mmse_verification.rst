@@ -210,8 +210,9 @@ free and changes owner only through the hand-overs. No unit addresses a slot
 it does not own, because ingress writes only the slot it took for the set
 under way, and every record carries the slot of its own set, so a stage
 that reads the slot of the record it holds reads its own slot. Every slot
-taken is handed to Gram exactly once, and after the weight stage releases it
-the buffer offers it again. The written-row check follows one row, chosen by
+taken is handed to Gram exactly once. Once the weight stage releases it, the
+buffer counts it as free again, because a slot is offered whenever one is
+free, so no released slot is lost. The written-row check follows one row, chosen by
 a free input held constant after reset (``pick_row``), so it holds for every
 row.
 
@@ -289,8 +290,8 @@ listed below.
 
 Each B handshake retires the oldest write and each R handshake the read, and
 every response is checked against the oldest request open, so every request
-is answered once and in order. The bound turns this into the answer of
-every request: with the master ready, a write is answered within two cycles
+is answered once and in order. The bound adds that every request is
+answered. Once the master is ready, a write is answered within two cycles
 and a read within one. The Interface Specification gives no response time
 for the register port, so the bounds are those of the block as built, in
 which a write waits only for the response ahead of it to leave. A change that

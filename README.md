@@ -289,7 +289,7 @@ those of the requirements.
 | Inversion, worst error of B and of the per-layer values against NumPy float64 (185 sets) | 2.9e-5 and 3.1e-5 | 1e-3 | `test-mmse-inv` |
 | Gram and weight stages, sets back to back | 577 and 1,024 cycles per set | 1,024 | `test-mmse-gram`, `test-mmse-weight` |
 | Outputs, info records and registers against the reference model | bit exact in all 20 tests | bit exact | `test-mmse-top` |
-| Channel buffer slots: one owner at a time, only the owner addresses a slot, every slot taken passed to Gram once and offered again after its release | proved, unbounded (1-induction, smtbmc yices), 4 s | proved | `formal-mmse-stream-slot` |
+| Channel buffer slots: one owner at a time, only the owner addresses a slot, every slot taken passed to Gram once and free again after its release | proved, unbounded (1-induction, smtbmc yices), 4 s | proved | `formal-mmse-stream-slot` |
 | AXI4-Lite register port: every request answered once, in order, with its OKAY, SLVERR or DECERR response, writes within 2 cycles and reads within 1 cycle of the master being ready | proved, unbounded (abc pdr), 3 s | proved | `formal-mmse-stream-csr` |
 | Planted faults of the block, rows m45 to m74 | 29 killed, m67 proved equivalent with eqy | every row killed or proved equivalent | `mutants` |
 
