@@ -66,7 +66,7 @@ make lint           # Verilator -Wall and slang on the large, small and two-lane
 make elab           # Yosys elaboration with latch, loop and driver checks
 make test           # unit and top-level tests (COVERAGE=1 adds coverage collection)
 make coverage       # merged line, branch and test-plan coverage of rtl/
-make formal         # SymbiYosys proofs on the two-lane build
+make formal         # SymbiYosys proofs: the core on the two-lane build, the MMSE slots and registers
 make mutants        # the whole planted-fault table
 make mutants-units  # the rows of the units with their own testbenches
 make synth-timing   # flow synthesis of the large build, timed before placement
