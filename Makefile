@@ -111,7 +111,8 @@ $(addprefix elab-,$(ELAB_BUILDS)): elab-%:
 	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log -p '$(strip $(call elab_script,$*))'
 
-MMSE_MACRO_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_64x256.lib
+MMSE_MACRO_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_64x256.lib \
+                   $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_64x64.lib
 
 .PHONY: elab-mmse
 elab: elab-mmse

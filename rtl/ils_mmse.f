@@ -5,6 +5,7 @@ rtl/ils_fifo.sv
 rtl/ils_fma.sv
 rtl/ils_fma_lza.sv
 rtl/ils_ram_sp.sv
+rtl/ils_ram_rf.sv
 rtl/ils_rst_sync.sv
 rtl/ils_sfu_newton.sv
 rtl/ils_sfu_round.sv
@@ -15,6 +16,7 @@ rtl/ils_mmse_hbuf.sv
 rtl/ils_mmse_gram.sv
 rtl/ils_mmse_inv_table.sv
 rtl/ils_mmse_inv_file.sv
+rtl/ils_mmse_inv_bbuf.sv
 rtl/ils_mmse_inv_lane.sv
 rtl/ils_mmse_inv_layer.sv
 rtl/ils_mmse_inv.sv

@@ -6,3 +6,4 @@ rtl/ils_mmse_weight_checker.sv
 rtl/ils_mmse_apply_checker.sv
 rtl/ils_mmse_csr_checker.sv
 rtl/ils_mmse_inv_checker.sv
+rtl/ils_mmse_inv_file_checker.sv

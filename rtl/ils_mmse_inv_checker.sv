@@ -6,29 +6,30 @@ module ils_mmse_inv_checker
   import ils_mmse_pkg::*;
   import ils_mmse_inv_pkg::*;
 (
-  input logic                              clk,
-  input logic                              rst_n,
-  input logic                              gram_inv_valid,
-  input logic                              inv_gram_ready,
-  input cf32_t                             gram_inv_entry,
-  input logic                              gram_inv_last,
-  input set_t                              gram_inv_set,
-  input logic                              inv_weight_valid,
-  input logic                              weight_inv_ready,
-  input frow_t                             inv_weight_row,
-  input logic                              inv_weight_last,
-  input inv_set_t                          inv_weight_set,
-  input logic                              abuf_full_q,
-  input logic                              seq_start,
-  input logic                              seq_run_q,
-  input logic                              seq_finish,
-  input logic     [STEP_W-1:0]             seq_step_q,
-  input logic     [       1:0]             bbuf_full_q,
-  input logic                              bbuf_write_q,
-  input logic                              bbuf_read_q,
-  input logic     [ LANES-1:0]             lane_we_e7,
-  input logic     [ LANES-1:0]             lane_bbuf_we_e7,
-  input logic     [ LANES-1:0][ADDR_W-1:0] lane_addr_e7
+  input logic                   clk,
+  input logic                   rst_n,
+  input logic                   gram_inv_valid,
+  input logic                   inv_gram_ready,
+  input cf32_t                  gram_inv_entry,
+  input logic                   gram_inv_last,
+  input set_t                   gram_inv_set,
+  input logic                   inv_weight_valid,
+  input logic                   weight_inv_ready,
+  input frow_t                  inv_weight_row,
+  input logic                   inv_weight_last,
+  input inv_set_t               inv_weight_set,
+  input logic                   abuf_full_q,
+  input logic                   seq_start,
+  input logic                   seq_run_q,
+  input logic                   seq_finish,
+  input logic      [STEP_W-1:0] seq_step_q,
+  input logic      [       1:0] bbuf_full_q,
+  input logic                   bbuf_write_q,
+  input logic                   bbuf_read_q,
+  input logic      [ LANES-1:0] lane_bbuf_we_e7,
+  input lane_tag_t [ LANES-1:0] lane_tag_e7,
+  input logic      [ LANES-1:0] lane_valid_p2,
+  input lane_sel_t [ LANES-1:0] lane_sel_p2
 );
 
   localparam int unsigned SETS_MAX = 3;
@@ -201,7 +202,7 @@ module ils_mmse_inv_checker
   else $error("ils_mmse_inv: more than three sets inside the unit");
 
   // ===========================================================================
-  // Entry writes
+  // B bank writes
   // ===========================================================================
 
   logic write_clash;
@@ -210,9 +211,8 @@ module ils_mmse_inv_checker
     write_clash = 1'b0;
     for (int unsigned first = 0; first < LANES; first++) begin
       for (int unsigned second = first + 1; second < LANES; second++) begin
-        if (((lane_we_e7[first] && lane_we_e7[second])
-             || (lane_bbuf_we_e7[first] && lane_bbuf_we_e7[second]))
-            && (lane_addr_e7[first] == lane_addr_e7[second])) begin
+        if (lane_bbuf_we_e7[first] && lane_bbuf_we_e7[second]
+            && (lane_tag_e7[first].column == lane_tag_e7[second].column)) begin
           write_clash = 1'b1;
         end
       end
@@ -221,7 +221,24 @@ module ils_mmse_inv_checker
 
   a_write_clash :
   assert property (@(posedge clk) disable iff (!rst_n) !write_clash)
-  else $error("ils_mmse_inv: two lanes write one entry in one cycle");
+  else $error("ils_mmse_inv: two lanes write one B bank in one cycle");
+
+  // ===========================================================================
+  // Read reach
+  // ===========================================================================
+
+  logic [LANES-1:0] acc_foreign;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      acc_foreign[lane] = lane_valid_p2[lane] && (lane_sel_p2[lane].acc < SEL_CB)
+                        && (lane_sel_p2[lane].acc[3:1] != LANE_W'(lane));
+    end
+  end
+
+  a_acc_own :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_foreign == '0)
+  else $error("ils_mmse_inv: acc select names another lane's bank");
 
 endmodule
 
@@ -246,7 +263,8 @@ bind ils_mmse_inv ils_mmse_inv_checker u_inv_checker (
   .bbuf_full_q     (bbuf_full_q),
   .bbuf_write_q    (bbuf_write_q),
   .bbuf_read_q     (bbuf_read_q),
-  .lane_we_e7      (lane_we_e7),
   .lane_bbuf_we_e7 (lane_bbuf_we_e7),
-  .lane_addr_e7    (lane_addr_e7)
+  .lane_tag_e7     (lane_tag_e7),
+  .lane_valid_p2   (lane_valid_p2),
+  .lane_sel_p2     (lane_sel_p2)
 );

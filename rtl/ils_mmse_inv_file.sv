@@ -1,34 +1,48 @@
 // =============================================================================
-// ils_mmse_inv_file.sv : Inversion operand entries
+// ils_mmse_inv_file.sv : Inversion entry banks and operand network
 // =============================================================================
 
 module ils_mmse_inv_file
   import ils_mmse_pkg::*;
   import ils_mmse_inv_pkg::*;
-#(
-  parameter int unsigned PORTS = 1
-) (
+(
   input logic clk,
+  input logic rst_n,
 
-  // set start, C from the received upper triangle of A
-  input logic                      seq_file_load,
-  input cf32_t [UPPER_ENTRIES-1:0] abuf_file_entry,
-  input logic  [             31:0] seq_file_s2,
+  // bank reads of the step, operands one cycle later
+  input logic              seq_file_re_p1,
+  input bank_read_t        seq_file_read_p1,
+  input logic              seq_file_half,
+  input logic       [31:0] seq_file_s2,
+
+  // operand selects
+  input  lane_sel_t [ LANES-1:0] seq_file_sel_p2,
+  input  logic      [LANE_W-1:0] seq_file_sfu_lane_p2,
+  input  logic                   seq_file_sfu_port_p2,
+  output cf32_t     [ LANES-1:0] file_seq_a_p2,
+  output cf32_t     [ LANES-1:0] file_seq_c_p2,
+  output cf32_t     [ LANES-1:0] file_seq_acc_p2,
+  output logic      [      31:0] file_seq_sfu_p2,
 
   // lane and special-function writes
-  input logic  [ LANES-1:0]             lane_file_we,
-  input logic  [ LANES-1:0][ADDR_W-1:0] lane_file_addr,
-  input cf32_t [ LANES-1:0]             lane_file_data,
-  input logic                           sfu_file_we,
-  input logic  [ADDR_W-1:0]             sfu_file_addr,
-  input logic  [      31:0]             sfu_file_data,
+  input logic  [ LANES-1:0]             lane_file_we_e7,
+  input dst_e  [ LANES-1:0]             lane_file_dst_e7,
+  input logic  [ LANES-1:0][BANK_W-1:0] lane_file_word_e7,
+  input cf32_t [ LANES-1:0]             lane_file_data_e7,
+  input logic                           sfu_file_we_s9,
+  input logic                           sfu_file_dst_r_s9,
+  input logic  [LANE_W-1:0]             sfu_file_lane_s9,
+  input logic  [BANK_W-1:0]             sfu_file_word_s9,
+  input logic  [      31:0]             sfu_file_data_s9,
 
-  // reads
-  input  logic  [PORTS-1:0][ADDR_W-1:0] seq_file_addr,
-  output cf32_t [PORTS-1:0]             file_seq_data,
+  // beats of A into the receiving half
+  input logic               abuf_file_we,
+  input logic  [LANE_W-1:0] abuf_file_lane,
+  input logic  [HALF_W-1:0] abuf_file_word,
+  input cf32_t              abuf_file_data,
 
-  // per-layer entries and scales
-  input  logic [ORDER-1:0][31:0] layer_file_scale,
+  // per-layer values and row scales
+  input  logic [ORDER-1:0][31:0] layer_file_scale_q,
   output logic [ORDER-1:0][31:0] file_layer_mu,
   output logic [ORDER-1:0][31:0] file_layer_sd,
   output logic [ORDER-1:0][31:0] file_layer_vd,
@@ -38,226 +52,243 @@ module ils_mmse_inv_file
 );
 
   localparam logic [31:0] SIGN = 32'h8000_0000;
-  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned HALF_DEPTH = 32;
 
-  // ===========================================================================
-  // Ownership
-  // ===========================================================================
-
-  // Lane p owns rows p and 15 - p of C, L, M and N, columns p and 15 - p of X
-  // and the per-layer entries of layers p and 15 - p. It writes only these,
-  // and its acc port reads only these.
-  function automatic int unsigned row_lane(int unsigned row);
-    return (row < LANES) ? row : ORDER - 1 - row;
+  // C words take the running half, the per-layer words name their own
+  function automatic logic [BANK_W-1:0] cb_word(logic [BANK_W-1:0] word, logic half);
+    if (word[HALF_W-1:0] < CB_SCALAR) begin
+      return {half, word[HALF_W-1:0]};
+    end
+    return word;
   endfunction
 
-  function automatic logic [LANES-1:0][COMPLEX_ENTRIES-1:0] complex_owner();
-    logic [LANES-1:0][COMPLEX_ENTRIES-1:0] own;
-    own = '0;
-    for (int unsigned i = 0; i < ORDER; i++) begin
-      for (int unsigned j = 0; j <= i; j++) begin
-        own[row_lane(i)][BASE_C+i*(i+1)/2+j] = 1'b1;
-        own[row_lane(i)][BASE_X+i*(i+1)/2+j] = 1'b1;
-        if (j < i) begin
-          own[row_lane(i)][BASE_L+i*(i-1)/2+j] = 1'b1;
-          own[row_lane(i)][BASE_M+i*(i-1)/2+j] = 1'b1;
-          own[row_lane(i)][BASE_N+i*(i-1)/2+j] = 1'b1;
-        end
-      end
-    end
-    return own;
-  endfunction
-
-  function automatic logic [COMPLEX_ENTRIES-1:0][LANE_W-1:0] complex_lane();
-    logic [          LANES-1:0][COMPLEX_ENTRIES-1:0] own;
-    logic [COMPLEX_ENTRIES-1:0][         LANE_W-1:0] lane_of;
-    own     = complex_owner();
-    lane_of = '0;
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      for (int unsigned entry = 0; entry < COMPLEX_ENTRIES; entry++) begin
-        if (own[lane][entry]) begin
-          lane_of[entry] = LANE_W'(lane);
-        end
-      end
-    end
-    return lane_of;
-  endfunction
-
-  function automatic logic [LANES-1:0][SCALAR_ENTRIES-1:0] scalar_owner();
-    logic [LANES-1:0][SCALAR_ENTRIES-1:0] own;
-    own = '0;
-    for (int unsigned entry = 0; entry < SCALAR_ENTRIES; entry++) begin
-      own[row_lane(entry%ORDER)][entry] = 1'b1;
-    end
-    return own;
-  endfunction
-
-  function automatic logic [COMPLEX_ENTRIES-1:0] region(int unsigned first, int unsigned last);
-    logic [COMPLEX_ENTRIES-1:0] mask;
-    for (int unsigned entry = 0; entry < COMPLEX_ENTRIES; entry++) begin
-      mask[entry] = (entry >= first) && (entry < last);
-    end
-    return mask;
-  endfunction
-
-  localparam logic [LANES-1:0][COMPLEX_ENTRIES-1:0] OWN_COMPLEX = complex_owner();
-  localparam logic [LANES-1:0][SCALAR_ENTRIES-1:0] OWN_SCALAR = scalar_owner();
-  localparam logic [COMPLEX_ENTRIES-1:0][LANE_W-1:0] COMPLEX_LANE = complex_lane();
-  localparam logic [COMPLEX_ENTRIES-1:0] OWNED = region(BASE_C, BASE_R);
-  localparam logic [COMPLEX_ENTRIES-1:0] REGION_C_L = region(BASE_C, BASE_M);
-  localparam logic [COMPLEX_ENTRIES-1:0] REGION_M = region(BASE_M, BASE_N);
-  localparam logic [COMPLEX_ENTRIES-1:0] REGION_N = region(BASE_N, BASE_X);
-  localparam logic [COMPLEX_ENTRIES-1:0] REGION_X = region(BASE_X, BASE_R);
-
-  // ===========================================================================
-  // Entries
-  // ===========================================================================
-
-  cf32_t                     complex_q  [COMPLEX_ENTRIES];
-  logic  [             31:0] scalar_q   [ SCALAR_ENTRIES];
-
-  // Beat n of A holds A_ji for j <= i, which is c_ij = conj(A_ji) below the
-  // diagonal and c_jj = A_jj on it.
-  cf32_t [UPPER_ENTRIES-1:0] load_entry;
-
-  for (genvar j = 0; j < ORDER; j++) begin : g_load_row
-    for (genvar i = j; i < ORDER; i++) begin : g_load_column
-      localparam int BEAT = j * ORDER - j * (j - 1) / 2 + i - j;
-      localparam int ENTRY = i * (i + 1) / 2 + j;
-
-      assign load_entry[ENTRY].re = abuf_file_entry[BEAT].re;
-      assign load_entry[ENTRY].im = abuf_file_entry[BEAT].im ^ ((i != j) ? SIGN : 32'h0);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (seq_file_load) begin
-      for (int unsigned entry = 0; entry < UPPER_ENTRIES; entry++) begin
-        complex_q[BASE_C+entry] <= load_entry[entry];
-      end
-    end
-    for (int unsigned entry = 0; entry < COMPLEX_ENTRIES; entry++) begin
-      if (OWNED[entry] && lane_file_we[COMPLEX_LANE[entry]]
-          && (32'(lane_file_addr[COMPLEX_LANE[entry]]) == entry)) begin
-        complex_q[entry] <= lane_file_data[COMPLEX_LANE[entry]];
-      end
-      if ((entry >= BASE_R) && sfu_file_we && (32'(sfu_file_addr) == entry)) begin
-        complex_q[entry] <= '{re: sfu_file_data, im: 32'h0};
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned entry = 0; entry < SCALAR_ENTRIES; entry++) begin
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        if (OWN_SCALAR[lane][entry] && lane_file_we[lane]
-            && (32'(lane_file_addr[lane]) == BASE_SCALAR + entry)) begin
-          scalar_q[entry] <= lane_file_data[lane].re;
-        end
-      end
-      if (sfu_file_we && (32'(sfu_file_addr) == BASE_SCALAR + entry)) begin
-        scalar_q[entry] <= sfu_file_data;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Reads
-  // ===========================================================================
-
-  function automatic cf32_t read_constant(logic [ADDR_W-1:0] addr);
+  function automatic cf32_t constant(logic [SEL_W-1:0] sel);
     cf32_t value;
     value = '0;
-    case (addr)
-      CONST_NZERO:   value = '{re: SIGN, im: SIGN};
-      CONST_ONE:     value.re = F32_ONE;
-      CONST_NEG_ONE: value.re = F32_NEG_ONE;
-      CONST_S2:      value.re = seq_file_s2;
-      CONST_NEG_S2:  value.re = seq_file_s2 ^ SIGN;
-      CONST_WEAK:    value.re = F32_WEAK;
-      default:       value = '0;
+    case (sel)
+      SEL_NZERO:   value = '{re: SIGN, im: SIGN};
+      SEL_ONE:     value.re = F32_ONE;
+      SEL_NEG_ONE: value.re = F32_NEG_ONE;
+      SEL_S2:      value.re = seq_file_s2;
+      SEL_NEG_S2:  value.re = seq_file_s2 ^ SIGN;
+      SEL_WEAK:    value.re = F32_WEAK;
+      default:     value = '0;
     endcase
     return value;
   endfunction
 
-  // The a and acc ports are AND-OR trees over the entries they reach. The
-  // masks are constants, so the entries outside them drop out in synthesis.
-  function automatic cf32_t read_owned(logic [ADDR_W-1:0] addr,
-                                       logic [COMPLEX_ENTRIES-1:0] reach_complex,
-                                       logic [SCALAR_ENTRIES-1:0] reach_scalar);
-    cf32_t value;
-    value = read_constant(addr);
-    for (int unsigned entry = 0; entry < COMPLEX_ENTRIES; entry++) begin
-      if (reach_complex[entry] && (32'(addr) == entry)) begin
-        value = value | complex_q[entry];
-      end
-    end
-    for (int unsigned entry = 0; entry < SCALAR_ENTRIES; entry++) begin
-      if (reach_scalar[entry] && (32'(addr) == BASE_SCALAR + entry)) begin
-        value.re = value.re | scalar_q[entry];
-      end
-    end
-    return value;
-  endfunction
+  // ===========================================================================
+  // Lane banks
+  // ===========================================================================
 
-  // the c port reaches L, M, N and r, and the special-function operand C and
-  // the per-layer entries
-  function automatic cf32_t read_entry(logic [ADDR_W-1:0] addr, read_e port);
-    int unsigned index;
-    logic        column_hit;
-    cf32_t       value;
+  cf32_t [LANES-1:0][BANK_READS-1:0]             cb_data_p2;
+  cf32_t [LANES-1:0][BANK_READS-1:0]             lx_data_p2;
+  cf32_t [LANES-1:0][BANK_READS-1:0]             mn_data_p2;
+  logic  [LANES-1:0][BANK_READS-1:0]             cb_re;
+  logic  [LANES-1:0][BANK_READS-1:0][BANK_W-1:0] cb_raddr;
+  logic  [LANES-1:0]                             cb_we;
+  logic  [LANES-1:0][    BANK_W-1:0]             cb_waddr;
+  cf32_t [LANES-1:0]                             cb_wdata;
 
-    index = 32'(addr);
-    column_hit = ((index >= BASE_L) && (index < BASE_X))
-               || ((index >= BASE_R) && (index < COMPLEX_ENTRIES));
-    value = '0;
-    if (port == READ_COLUMN) begin
-      if (column_hit) begin
-        value = complex_q[addr];
-      end else if ((index >= BASE_SCALE) && (index < BASE_SCALE + ORDER)) begin
-        value.re = layer_file_scale[addr[3:0]];
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic lane_we;
+    logic sfu_we;
+    logic lx_we;
+    logic mn_we;
+
+    assign lane_we = lane_file_we_e7[lane] && (lane_file_dst_e7[lane] == DST_CB);
+    assign sfu_we  = sfu_file_we_s9 && !sfu_file_dst_r_s9 && (sfu_file_lane_s9 == LANE_W'(lane));
+    assign lx_we   = lane_file_we_e7[lane] && (lane_file_dst_e7[lane] == DST_LX);
+    assign mn_we   = lane_file_we_e7[lane] && (lane_file_dst_e7[lane] == DST_MN);
+
+    // The schedule keeps lane and special-function writes apart, and a beat
+    // of A is taken only in a cycle when neither writes this bank.
+    always_comb begin
+      cb_we[lane]    = 1'b1;
+      cb_waddr[lane] = '0;
+      cb_wdata[lane] = abuf_file_data;
+      if (lane_we) begin
+        cb_waddr[lane] = cb_word(lane_file_word_e7[lane], seq_file_half);
+        cb_wdata[lane] = lane_file_data_e7[lane];
+      end else if (sfu_we) begin
+        cb_waddr[lane] = sfu_file_word_s9;
+        cb_wdata[lane] = '{re: sfu_file_data_s9, im: F32_ZERO};
+      end else if (abuf_file_we && (abuf_file_lane == LANE_W'(lane))) begin
+        cb_waddr[lane] = {!seq_file_half, abuf_file_word};
       end else begin
-        value = read_constant(addr);
+        cb_we[lane] = 1'b0;
       end
-    end else if (index < BASE_L) begin
-      value = complex_q[addr];
-    end else if ((index >= BASE_SCALAR) && (index < STORED_ENTRIES)) begin
-      value.re = scalar_q[index-BASE_SCALAR];
-    end
-    return value;
-  endfunction
-
-  // ports a, c and acc of each lane, then the special-function operand
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_read
-    localparam logic [COMPLEX_ENTRIES-1:0] REACH_A = (OWN_COMPLEX[lane] & REGION_C_L) | REGION_M
-                                                   | REGION_X;
-    localparam logic [COMPLEX_ENTRIES-1:0] REACH_ACC = OWN_COMPLEX[lane] & ~REGION_N;
-
-    always_comb begin
-      file_seq_data[3*lane] = read_owned(seq_file_addr[3*lane], REACH_A, OWN_SCALAR[lane]);
     end
 
+    assign cb_re[lane] = seq_file_read_p1.cb_re[lane] & {BANK_READS{seq_file_re_p1}};
+
+    for (genvar port = 0; port < BANK_READS; port++) begin : g_port
+      assign cb_raddr[lane][port] = cb_word(seq_file_read_p1.cb_word[lane][port], seq_file_half);
+    end
+
+    ils_ram_rf #(
+      .DEPTH    (BANK_DEPTH),
+      .WIDTH    ($bits(cf32_t)),
+      .READS    (BANK_READS),
+      .USE_MACRO(1'b1)
+    ) u_cb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (cb_we[lane]),
+      .waddr(cb_waddr[lane]),
+      .wdata(cb_wdata[lane]),
+      .re   (cb_re[lane]),
+      .raddr(cb_raddr[lane]),
+      .rdata(cb_data_p2[lane])
+    );
+
+    ils_ram_rf #(
+      .DEPTH    (HALF_DEPTH),
+      .WIDTH    ($bits(cf32_t)),
+      .READS    (BANK_READS),
+      .USE_MACRO(1'b1)
+    ) u_lx (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (lx_we),
+      .waddr(lane_file_word_e7[lane][HALF_W-1:0]),
+      .wdata(lane_file_data_e7[lane]),
+      .re   (seq_file_read_p1.lx_re[lane] & {BANK_READS{seq_file_re_p1}}),
+      .raddr(seq_file_read_p1.lx_word[lane]),
+      .rdata(lx_data_p2[lane])
+    );
+
+    ils_ram_rf #(
+      .DEPTH    (HALF_DEPTH),
+      .WIDTH    ($bits(cf32_t)),
+      .READS    (BANK_READS),
+      .USE_MACRO(1'b1)
+    ) u_mn (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (mn_we),
+      .waddr(lane_file_word_e7[lane][HALF_W-1:0]),
+      .wdata(lane_file_data_e7[lane]),
+      .re   (seq_file_read_p1.mn_re[lane] & {BANK_READS{seq_file_re_p1}}),
+      .raddr(seq_file_read_p1.mn_word[lane]),
+      .rdata(mn_data_p2[lane])
+    );
+  end
+
+  // ===========================================================================
+  // r
+  // ===========================================================================
+
+  logic [BANK_READS-1:0][31:0] r_data_p2;
+
+  ils_ram_rf #(
+    .DEPTH    (ORDER),
+    .WIDTH    (32),
+    .READS    (BANK_READS),
+    .USE_MACRO(1'b0)
+  ) u_r (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .we   (sfu_file_we_s9 && sfu_file_dst_r_s9),
+    .waddr(sfu_file_word_s9[R_W-1:0]),
+    .wdata(sfu_file_data_s9),
+    .re   (seq_file_read_p1.r_re & {BANK_READS{seq_file_re_p1}}),
+    .raddr(seq_file_read_p1.r_word),
+    .rdata(r_data_p2)
+  );
+
+  // ===========================================================================
+  // Operand network
+  // ===========================================================================
+
+  // a reaches every L, X, M and N bank and the own entry bank, c every L, X,
+  // M and N bank, r and the own row scales, and acc the own banks only.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_select
+    lane_sel_t sel;
+
+    assign sel = seq_file_sel_p2[lane];
+
     always_comb begin
-      file_seq_data[3*lane+1] = read_entry(seq_file_addr[3*lane+1], READ_COLUMN);
+      file_seq_a_p2[lane] = constant(sel.a);
+      if (sel.a < SEL_MN) begin
+        file_seq_a_p2[lane] = lx_data_p2[sel.a[3:1]][sel.a[0]];
+      end else if (sel.a < SEL_CB) begin
+        file_seq_a_p2[lane] = mn_data_p2[sel.a[3:1]][sel.a[0]];
+      end else if (sel.a < SEL_R) begin
+        file_seq_a_p2[lane] = cb_data_p2[lane][sel.a[0]];
+      end
     end
 
     always_comb begin
-      file_seq_data[3*lane+2] = read_owned(seq_file_addr[3*lane+2], REACH_ACC, OWN_SCALAR[lane]);
+      file_seq_c_p2[lane] = constant(sel.c);
+      if (sel.c < SEL_MN) begin
+        file_seq_c_p2[lane] = lx_data_p2[sel.c[3:1]][sel.c[0]];
+      end else if (sel.c < SEL_CB) begin
+        file_seq_c_p2[lane] = mn_data_p2[sel.c[3:1]][sel.c[0]];
+      end else if ((sel.c >= SEL_R) && (sel.c < SEL_SCALE_LOW)) begin
+        file_seq_c_p2[lane] = '{re: r_data_p2[sel.c[0]], im: F32_ZERO};
+      end else if (sel.c == SEL_SCALE_LOW) begin
+        file_seq_c_p2[lane] = '{re: layer_file_scale_q[lane], im: F32_ZERO};
+      end else if (sel.c == SEL_SCALE_HIGH) begin
+        file_seq_c_p2[lane] = '{re: layer_file_scale_q[ORDER-1-lane], im: F32_ZERO};
+      end
+    end
+
+    always_comb begin
+      file_seq_acc_p2[lane] = constant(sel.acc);
+      if (sel.acc < SEL_MN) begin
+        file_seq_acc_p2[lane] = lx_data_p2[lane][sel.acc[0]];
+      end else if (sel.acc < SEL_CB) begin
+        file_seq_acc_p2[lane] = mn_data_p2[lane][sel.acc[0]];
+      end else if (sel.acc < SEL_R) begin
+        file_seq_acc_p2[lane] = cb_data_p2[lane][sel.acc[0]];
+      end
     end
   end
 
-  always_comb begin
-    file_seq_data[PORTS-1] = read_entry(seq_file_addr[PORTS-1], READ_PIVOT);
+  assign file_seq_sfu_p2 = cb_data_p2[seq_file_sfu_lane_p2][seq_file_sfu_port_p2].re;
+
+  // ===========================================================================
+  // Per-layer values
+  // ===========================================================================
+
+  // Copies of the entries that the layer decisions read, written with them
+  localparam int unsigned SHADOWS = 6;
+  localparam int unsigned SHADOW_NAME[SHADOWS] = '{
+    SCALAR_MU,
+    SCALAR_SD,
+    SCALAR_VD,
+    SCALAR_NK,
+    SCALAR_TH,
+    SCALAR_SP
+  };
+
+  logic [31:0] shadow_q[SHADOWS][ORDER];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_shadow_lane
+    for (genvar name = 0; name < SHADOWS; name++) begin : g_shadow_name
+      localparam logic [HALF_W-1:0] WORD = CB_SCALAR + HALF_W'(SHADOW_NAME[name]);
+
+      always_ff @(posedge clk) begin
+        if (cb_we[lane] && (cb_waddr[lane][HALF_W-1:0] == WORD)) begin
+          if (cb_waddr[lane][HALF_W]) begin
+            shadow_q[name][ORDER-1-lane] <= cb_wdata[lane].re;
+          end else begin
+            shadow_q[name][lane] <= cb_wdata[lane].re;
+          end
+        end
+      end
+    end
   end
 
   always_comb begin
     for (int unsigned k = 0; k < ORDER; k++) begin
-      file_layer_mu[k] = scalar_q[SCALAR_MU-BASE_SCALAR+k];
-      file_layer_sd[k] = scalar_q[SCALAR_SD-BASE_SCALAR+k];
-      file_layer_vd[k] = scalar_q[SCALAR_VD-BASE_SCALAR+k];
-      file_layer_nk[k] = scalar_q[SCALAR_NK-BASE_SCALAR+k];
-      file_layer_th[k] = scalar_q[SCALAR_TH-BASE_SCALAR+k];
-      file_layer_sp[k] = scalar_q[SCALAR_SP-BASE_SCALAR+k];
+      file_layer_mu[k] = shadow_q[0][k];
+      file_layer_sd[k] = shadow_q[1][k];
+      file_layer_vd[k] = shadow_q[2][k];
+      file_layer_nk[k] = shadow_q[3][k];
+      file_layer_th[k] = shadow_q[4][k];
+      file_layer_sp[k] = shadow_q[5][k];
     end
   end
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// ils_mmse_inv_pkg.sv : Inversion unit entries and micro-ops
+// ils_mmse_inv_pkg.sv : Inversion unit banks and micro-ops
 // =============================================================================
 
 package ils_mmse_inv_pkg;
@@ -9,45 +9,58 @@ package ils_mmse_inv_pkg;
   // ===========================================================================
 
   localparam int unsigned LANES = 8;
-  localparam int unsigned ADDR_W = 10;
+  localparam int unsigned LANE_W = 3;
   localparam int unsigned STEP_W = 10;
   localparam int unsigned ORDER = 16;
-  localparam int unsigned UPPER_ENTRIES = 136;
-  localparam int unsigned B_ENTRIES = 256;
+  localparam int unsigned BANK_READS = 2;
+  localparam int unsigned BANK_DEPTH = 64;
+  localparam int unsigned BANK_W = 6;
+  localparam int unsigned HALF_W = 5;
+  localparam int unsigned R_W = 4;
+  localparam int unsigned SEL_W = 6;
+  localparam int unsigned DST_KIND_W = 3;
 
   // ===========================================================================
-  // Entry map
+  // Bank words
   // ===========================================================================
 
-  // complex entries C, L, M, N and X, then r
-  localparam int unsigned BASE_C = 0;
-  localparam int unsigned BASE_L = 136;
-  localparam int unsigned BASE_M = 256;
-  localparam int unsigned BASE_N = 376;
-  localparam int unsigned BASE_X = 496;
-  localparam int unsigned BASE_R = 632;
-  localparam int unsigned COMPLEX_ENTRIES = 648;
+  // Entry bank: C in words 0 to 16 of the half that bit 5 selects, and the
+  // per-layer entries of layers p and 15 - p from word 17 of each half
+  localparam logic [HALF_W-1:0] CB_SCALAR = 5'd17;
 
-  // real per-layer entries, 16 each
-  localparam int unsigned BASE_SCALAR = 648;
-  localparam int unsigned SCALAR_ENTRIES = 240;
-  localparam int unsigned STORED_ENTRIES = COMPLEX_ENTRIES + SCALAR_ENTRIES;
+  // per-layer entries, by their word less CB_SCALAR
+  localparam int unsigned SCALAR_MU = 1;
+  localparam int unsigned SCALAR_VD = 3;
+  localparam int unsigned SCALAR_SD = 4;
+  localparam int unsigned SCALAR_NK = 12;
+  localparam int unsigned SCALAR_TH = 13;
+  localparam int unsigned SCALAR_SP = 14;
 
-  localparam int unsigned SCALAR_MU = BASE_SCALAR + 1 * ORDER;
-  localparam int unsigned SCALAR_VD = BASE_SCALAR + 3 * ORDER;
-  localparam int unsigned SCALAR_SD = BASE_SCALAR + 4 * ORDER;
-  localparam int unsigned SCALAR_NK = BASE_SCALAR + 12 * ORDER;
-  localparam int unsigned SCALAR_TH = BASE_SCALAR + 13 * ORDER;
-  localparam int unsigned SCALAR_SP = BASE_SCALAR + 14 * ORDER;
+  // ===========================================================================
+  // Operand selects
+  // ===========================================================================
 
-  // read-only operands, +0 in both parts at 888
-  localparam logic [ADDR_W-1:0] CONST_NZERO = 10'd889;
-  localparam logic [ADDR_W-1:0] CONST_ONE = 10'd890;
-  localparam logic [ADDR_W-1:0] CONST_NEG_ONE = 10'd891;
-  localparam logic [ADDR_W-1:0] CONST_S2 = 10'd892;
-  localparam logic [ADDR_W-1:0] CONST_NEG_S2 = 10'd893;
-  localparam logic [ADDR_W-1:0] CONST_WEAK = 10'd894;
-  localparam int unsigned BASE_SCALE = 896;
+  // L and X banks from 0, M and N banks from 16, two ports per bank, and +0
+  // in both parts from 40 up
+  localparam logic [SEL_W-1:0] SEL_MN = 6'd16;
+  localparam logic [SEL_W-1:0] SEL_CB = 6'd32;
+  localparam logic [SEL_W-1:0] SEL_R = 6'd34;
+  localparam logic [SEL_W-1:0] SEL_SCALE_LOW = 6'd36;
+  localparam logic [SEL_W-1:0] SEL_SCALE_HIGH = 6'd37;
+  localparam logic [SEL_W-1:0] SEL_NZERO = 6'd41;
+  localparam logic [SEL_W-1:0] SEL_ONE = 6'd42;
+  localparam logic [SEL_W-1:0] SEL_NEG_ONE = 6'd43;
+  localparam logic [SEL_W-1:0] SEL_S2 = 6'd44;
+  localparam logic [SEL_W-1:0] SEL_NEG_S2 = 6'd45;
+  localparam logic [SEL_W-1:0] SEL_WEAK = 6'd46;
+
+  typedef enum logic [DST_KIND_W-1:0] {
+    DST_NONE = 3'd0,
+    DST_CB   = 3'd1,
+    DST_LX   = 3'd2,
+    DST_MN   = 3'd3,
+    DST_B    = 3'd4
+  } dst_e;
 
   // ===========================================================================
   // Micro-ops
@@ -58,44 +71,78 @@ package ils_mmse_inv_pkg;
     OP_FMA  = 1'b1
   } lane_op_e;
 
+  typedef struct packed {
+    logic [SEL_W-1:0] a;
+    logic [SEL_W-1:0] c;
+    logic [SEL_W-1:0] acc;
+  } lane_sel_t;
+
   // CMAC is acc + a c, FMA scales both parts of a by c.re and adds acc. A norm
   // step takes c from the a read.
   typedef struct packed {
-    logic              valid;
     lane_op_e          op;
-    logic [ADDR_W-1:0] a_addr;
     logic              a_neg;
     logic              a_conj;
-    logic [ADDR_W-1:0] c_addr;
     logic              c_conj;
     logic              c_from_a;
-    logic [ADDR_W-1:0] acc_addr;
     logic              acc_neg;
     logic              acc_forward;
-    logic              dst_b;
-    logic [ADDR_W-1:0] dst_addr;
+    dst_e              dst;
+    logic [BANK_W-1:0] dst_word;
+    logic [LANE_W-1:0] dst_column;
     logic              diag;
     logic              check;
+  } lane_ctl_t;
+
+  typedef struct packed {
+    logic      valid;
+    lane_sel_t sel;
+    lane_ctl_t ctl;
   } lane_uop_t;
 
   typedef struct packed {
-    logic              valid;
     logic              rsqrt;
     logic              pivot;
-    logic [ADDR_W-1:0] src_addr;
-    logic [ADDR_W-1:0] dst_addr;
+    logic [LANE_W-1:0] src_lane;
+    logic              src_port;
+    logic              dst_r;
+    logic [LANE_W-1:0] dst_lane;
+    logic [BANK_W-1:0] dst_word;
+  } sfu_op_t;
+
+  typedef struct packed {
+    logic    valid;
+    sfu_op_t op;
   } sfu_uop_t;
 
-  // entries the c and special-function ports can reach
-  typedef enum logic {
-    READ_COLUMN = 1'b0,
-    READ_PIVOT  = 1'b1
-  } read_e;
+  // bank words read in a step, and the ports that read
+  typedef struct packed {
+    logic [BANK_READS-1:0]                        r_re;
+    logic [LANES-1:0][BANK_READS-1:0]             mn_re;
+    logic [LANES-1:0][BANK_READS-1:0]             lx_re;
+    logic [LANES-1:0][BANK_READS-1:0]             cb_re;
+    logic [BANK_READS-1:0][R_W-1:0]               r_word;
+    logic [LANES-1:0][BANK_READS-1:0][HALF_W-1:0] mn_word;
+    logic [LANES-1:0][BANK_READS-1:0][HALF_W-1:0] lx_word;
+    logic [LANES-1:0][BANK_READS-1:0][BANK_W-1:0] cb_word;
+  } bank_read_t;
 
   typedef struct packed {
     logic                  last;
     sfu_uop_t              sfu;
+    bank_read_t            read;
     lane_uop_t [LANES-1:0] lane;
   } step_t;
+
+  // destination carried down the lane
+  typedef struct packed {
+    dst_e              dst;
+    logic [BANK_W-1:0] word;
+    logic [LANE_W-1:0] column;
+    logic              diag;
+    logic              check;
+  } lane_tag_t;
+
+  localparam int unsigned TAG_BITS = $bits(lane_tag_t);
 
 endpackage

@@ -69,7 +69,8 @@ UNIT_PARAMS_mmse_apply  := ARRAY_ROWS 4
 UNIT_MACROS_            := fakeram7_256x32 fakeram_256x128
 UNIT_MACROS_pmem        := fakeram_256x128
 UNIT_MACROS_dmem        := fakeram7_256x32
-UNIT_MACROS_mmse        := fakeram7_64x256
+UNIT_MACROS_mmse        := fakeram7_64x256 fakeregfile_64x64
+UNIT_MACROS_mmse_inv    := fakeregfile_64x64
 UNIT_MACROS_mmse_hbuf   := fakeram7_64x256
 
 # Blocks with macros start emptier, so the rows beside the macros stay usable.
@@ -121,9 +122,10 @@ endif
 # The MMSE detector and its units keep their submodules, so cells and paths
 # are reported by unit. Equal copies of a module (the inversion lanes and
 # their FMAs, the apply rows) share one module.
-# Its inversion entries, micro-op table, weight staging rows and output FIFO
-# are flop arrays or constants with more read ports than any macro offers,
-# so arrays past the 4,096-bit guard are allowed there and become flops.
+# Its inversion micro-op table, weight staging rows and output FIFO are flop
+# arrays or constants with more read ports than any macro offers, so arrays
+# past the 4,096-bit guard are allowed there and become flops. The inversion
+# entries and B halves are register-file macros.
 ifneq ($(filter mmse%,$(UNIT)),)
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/share_modules.tcl

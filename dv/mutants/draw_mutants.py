@@ -63,7 +63,7 @@ UNITS = {
     "mmse_chan": ("test-mmse-chan", ["ils_mmse_chan", "ils_mmse_hbuf"]),
     "mmse_gram": ("test-mmse-gram", ["ils_mmse_gram"]),
     "mmse_inv": ("test-mmse-inv", ["ils_mmse_inv", "ils_mmse_inv_file", "ils_mmse_inv_lane",
-                                   "ils_mmse_inv_layer"]),
+                                   "ils_mmse_inv_layer", "ils_mmse_inv_bbuf"]),
     "mmse_weight": ("test-mmse-weight", ["ils_mmse_weight", "ils_mmse_weight_convert",
                                          "ils_mmse_weight_product", "ils_mmse_weight_write"]),
     "mmse_apply": ("test-mmse-apply", ["ils_mmse_apply", "ils_mmse_apply_bank",

@@ -12,11 +12,14 @@ import sys
 
 N = 16
 LANES = 8
-ADDR_W = 10
+STEP_W = 10
 
-# issue to first cycle in which a dependent read sees the result
-LANE_LATENCY = 8
-SFU_LATENCY = 11
+# issue to the cycle in which the result is written, and to the first step
+# whose registered bank read sees it
+LANE_WRITE = 8
+SFU_WRITE = 11
+LANE_LATENCY = LANE_WRITE + 1
+SFU_LATENCY = SFU_WRITE + 1
 # accumulator forwarded from the own lane result register
 FORWARD_DISTANCE = 4
 # layer scale register behind the scalar entries
@@ -32,8 +35,11 @@ def strict(i, j):
 
 
 # =============================================================================
-# Address map
+# Entry names
 # =============================================================================
+
+# Entries are named by a logical address here. The table holds bank
+# addresses only.
 
 BASE_C = 0
 BASE_L = 136
@@ -254,7 +260,89 @@ def build_program():
 
 
 # =============================================================================
-# List scheduler
+# Banks
+# =============================================================================
+
+# Lane p has an entry bank ("cb": C in two halves and the per-layer entries),
+# an L and X bank ("lx") and an M and N bank ("mn"), each with two read
+# ports. No operation reads three words of one bank, which one column bank
+# per lane would need when rows i and 15 - i meet. r has its own bank, and B
+# is banked by column, j mod 8.
+READ_PORTS = {"cb": 2, "lx": 2, "mn": 2, "r": 2}
+CB_SCALAR = 17
+LX_X = 0
+LX_L = 17
+MN_M = 0
+MN_N = 16
+HIGH = 32
+
+# operand selects of the lane read network
+SEL_LX = 0
+SEL_MN = 16
+SEL_CB = 32
+SEL_R = 34
+SEL_SCALE_LOW = 36
+SEL_SCALE_HIGH = 37
+SEL_CONST = {"ZERO": 40, "NZERO": 41, "ONE": 42, "NEG1": 43, "S2": 44, "NS2": 45, "WEAK": 46}
+SEL_BASE = {"lx": SEL_LX, "mn": SEL_MN}
+
+DST_NONE = 0
+DST_CB = 1
+DST_LX = 2
+DST_MN = 3
+DST_B = 4
+
+
+def row_offset(i, j):
+    """Word of entry j of lower-triangle row i (j <= i) among its lane's 17."""
+    return j if i < LANES else (N - i) + j
+
+
+def strict_offset(i, j):
+    """Word of entry j of strict row i (j < i) among its lane's 15."""
+    return j if i < LANES else (N - 1 - i) + j
+
+
+def split(addr, base, size):
+    index = addr - base
+    for i in range(N):
+        if size(i) <= index < size(i + 1):
+            return i, index - size(i)
+    raise AssertionError(addr)
+
+
+def bank_of(addr):
+    """(bank, word) of a stored entry, or None for constants and scales."""
+    if BASE_C <= addr < BASE_L:
+        i, j = split(addr, BASE_C, lambda i: tri(i, 0))
+        return ("cb", row_lane(i)), row_offset(i, j)
+    for base, bank, region in ((BASE_L, "lx", LX_L), (BASE_M, "mn", MN_M),
+                               (BASE_N, "mn", MN_N)):
+        if base <= addr < base + 120:
+            i, j = split(addr, base, lambda i: strict(i, 0))
+            return (bank, row_lane(i)), region + strict_offset(i, j)
+    if BASE_X <= addr < BASE_R:
+        k, i = split(addr, BASE_X, lambda k: tri(k, 0))
+        return ("lx", row_lane(k)), LX_X + row_offset(k, i)
+    if BASE_R <= addr < BASE_SCALAR:
+        return ("r", 0), addr - BASE_R
+    if BASE_SCALAR <= addr < STORED:
+        name, k = divmod(addr - BASE_SCALAR, N)
+        return ("cb", row_lane(k)), (HIGH if k >= LANES else 0) + CB_SCALAR + name
+    return None
+
+
+def b_bank(entry):
+    k, j = divmod(entry, N)
+    return ("b", j % LANES), 2 * k + j // LANES
+
+
+def const_name(addr):
+    return next(name for name, value in CONST.items() if value == addr)
+
+
+# =============================================================================
+# List scheduler with bank ports
 # =============================================================================
 
 
@@ -273,7 +361,68 @@ def latency(producer, role):
     return base + (SCALE_EXTRA if role == "scale" else 0)
 
 
-def schedule(ops):
+def op_reads(op, forward):
+    """Bank reads of an operation as (role, bank, word)."""
+    reads = []
+    if is_sfu(op):
+        bank, word = bank_of(op.src)
+        return [("src", bank, word)]
+    roles = [("a", op.a[0]), ("acc", op.acc[0])]
+    if not op.flags.get("c_from_a"):
+        roles.append(("c", op.c[0]))
+    for role, addr in roles:
+        if role == "acc" and forward:
+            continue
+        place = bank_of(addr) if addr < STORED else None
+        if place is not None:
+            reads.append((role, place[0], place[1]))
+    return reads
+
+
+def op_write(op, t):
+    """(bank, word, cycle) of the result write, or None."""
+    if "b_entry" in op.flags:
+        bank, word = b_bank(op.flags["b_entry"])
+    else:
+        bank, word = bank_of(op.dst)
+    return bank, word, t + (SFU_WRITE if is_sfu(op) else LANE_WRITE)
+
+
+class Ports:
+    """Bank use of the schedule: reads by step, writes by cycle."""
+
+    def __init__(self):
+        self.read = {}  # (step, bank) -> [word by port]
+        self.write = {}  # (cycle, bank) -> word
+
+    def fits(self, op, t, forward):
+        extra = {}
+        for _, bank, word in op_reads(op, forward):
+            used = self.read.get((t, bank), [])
+            if word in used or word in extra.get(bank, []):
+                continue
+            extra.setdefault(bank, []).append(word)
+            if len(used) + len(extra[bank]) > READ_PORTS[bank[0]]:
+                return False
+            if self.write.get((t, bank)) == word:
+                return False
+        bank, word, cycle = op_write(op, t)
+        if (cycle, bank) in self.write:
+            return False
+        return word not in self.read.get((cycle, bank), [])
+
+    def take(self, op, t, forward):
+        op.ports = {}
+        for role, bank, word in op_reads(op, forward):
+            used = self.read.setdefault((t, bank), [])
+            if word not in used:
+                used.append(word)
+            op.ports[role] = (bank, word, used.index(word))
+        bank, word, cycle = op_write(op, t)
+        self.write[(cycle, bank)] = word
+
+
+def schedule(ops, ports):
     for op in ops:
         for dep, _ in op.deps:
             dep.succs.append(op)
@@ -306,21 +455,24 @@ def schedule(ops):
             if lane != home_lane(op):
                 continue
             others = all(t >= d.time + latency(d, r) for d, r in op.deps if r != "acc")
-            if others and lane in free and not file_ready(op):
+            if others and lane in free and not file_ready(op) and ports.fits(op, t, True):
                 free.discard(lane)
                 op.lane = lane
                 op.forward = True
+                ports.take(op, t, True)
                 chosen.append(op)
         for op in candidates:
             if op in chosen:
                 continue
             if is_sfu(op):
-                if not sfu_done and file_ready(op):
+                if not sfu_done and file_ready(op) and ports.fits(op, t, False):
                     sfu_done = True
+                    ports.take(op, t, False)
                     chosen.append(op)
-            elif home_lane(op) in free and file_ready(op):
+            elif home_lane(op) in free and file_ready(op) and ports.fits(op, t, False):
                 op.lane = home_lane(op)
                 free.discard(op.lane)
+                ports.take(op, t, False)
                 chosen.append(op)
         for op in chosen:
             op.time = t
@@ -333,6 +485,8 @@ def schedule(ops):
                 if pending[id(s)] == 0:
                     candidates.append(s)
         t += 1
+        if t >= 1 << STEP_W:
+            sys.exit("no schedule within the step counter")
     return lane_at
 
 
@@ -344,35 +498,43 @@ def finish_time(ops):
     return end
 
 
-# Each read port multiplexes only the entries its operations use. The a port
-# of lane p reaches its own C, L and per-layer entries, all of M and X and
-# the constants. The acc port reaches its own C, L, M, X and per-layer
-# entries and the constants. The c port reaches L, M, N, r,
-# the constants and the row scales, and the special-function operand C and
-# the per-layer entries. A lane writes only its own entries.
-def reachable(addr, port, lane=None):
-    constant = STORED <= addr < BASE_SCALE
-    scale = BASE_SCALE <= addr < BASE_SCALE + N
-    scalar = BASE_SCALAR <= addr < STORED
-    own = entry_lane(addr) == lane
-    if port == "a":
-        return (own and (addr < BASE_M or scalar)) or BASE_M <= addr < BASE_N \
-            or BASE_X <= addr < BASE_R or constant
-    if port == "acc":
-        return (own and (addr < BASE_N or BASE_X <= addr < BASE_R or scalar)) or constant
-    if port == "column":
-        return BASE_L <= addr < BASE_X or BASE_R <= addr < BASE_SCALAR or constant or scale
-    if port == "write":
-        return own and (addr < BASE_R or scalar)
-    return addr < BASE_L or scalar
-
-
 # =============================================================================
-# Schedule check: every read sees the value its program-order producer wrote
+# Read network reach
 # =============================================================================
 
 
-def check(ops, lane_at):
+# The a select reaches every column bank and the own entry bank, the acc
+# select the own banks, and the c select every column bank, r and the own
+# row scales. The special-function operand comes from any entry bank. A
+# lane writes its own entry and column banks and any B bank.
+def select(op, role):
+    """Operand select code and flags for a lane read."""
+    addr = {"a": op.a, "c": op.c, "acc": op.acc}[role][0]
+    if addr in CONST.values():
+        return SEL_CONST[const_name(addr)]
+    if BASE_SCALE <= addr < BASE_SCALE + N:
+        k = addr - BASE_SCALE
+        assert row_lane(k) == op.lane, "row scale of another lane"
+        return SEL_SCALE_HIGH if k >= LANES else SEL_SCALE_LOW
+    bank, word, port = op.ports[role]
+    assert bank_of(addr) == (bank, word)
+    if bank[0] in SEL_BASE:
+        assert role != "acc" or bank[1] == op.lane, "acc from another lane's column bank"
+        return SEL_BASE[bank[0]] + 2 * bank[1] + port
+    if bank[0] == "cb":
+        assert role != "c" and bank[1] == op.lane, "entry bank of another lane"
+        return SEL_CB + port
+    assert role == "c", "r outside the c select"
+    return SEL_R + port
+
+
+# =============================================================================
+# Schedule check: bank ports, write-to-read timing, and every read sees the
+# value its program-order producer wrote
+# =============================================================================
+
+
+def check(ops, lane_at, words):
     writes = {}
     for op in ops:
         if op.dst is None:
@@ -401,70 +563,181 @@ def check(ops, lane_at):
                     seen = writer
             if seen is not dep:
                 sys.exit(f"entry {addr} read at {op.time} does not hold its producer")
-    for op in ops:
-        if is_sfu(op):
-            assert reachable(op.src, "pivot"), "special-function operand out of its port"
-            continue
-        assert reachable(op.a[0], "a", op.lane), "a out of its port"
-        assert reachable(op.acc[0], "acc", op.lane), "acc out of its port"
-        assert op.flags.get("c_from_a") or reachable(op.c[0], "column"), "c out of its port"
-        assert op.dst is None or reachable(op.dst, "write", op.lane), "write out of its lane"
     entries = sorted(op.flags["b_entry"] for op in ops if "b_entry" in op.flags)
     if entries != list(range(N * N)):
         sys.exit("B is not written exactly once per entry")
+    replay_ports(ops, words)
+
+
+def replay_ports(ops, words):
+    """Reads every operand through the emitted port addresses and selects."""
+    bank_writes = {}
+    for op in ops:
+        bank, word, cycle = op_write(op, op.time)
+        if (cycle, bank) in bank_writes:
+            sys.exit(f"two writes to bank {bank} in cycle {cycle}")
+        bank_writes[(cycle, bank)] = word
+        if bank[0] == "cb" and bank[1] != op.lane and not is_sfu(op):
+            sys.exit("write to another lane's entry bank")
+        if bank[0] in SEL_BASE and bank[1] != op.lane:
+            sys.exit("write to another lane's column bank")
+    for op in ops:
+        word = words[op.time]
+        if is_sfu(op):
+            lane = word["sfu_src_lane"]
+            port = word["sfu_src_port"]
+            want = bank_of(op.src)
+            got = (("cb", lane), word["cb"][lane][port])
+        else:
+            lane_word = word["lane"][op.lane]
+            for role in ("a", "c", "acc"):
+                if role == "c" and op.flags.get("c_from_a"):
+                    continue
+                if role == "acc" and op.forward:
+                    continue
+                addr = {"a": op.a, "c": op.c, "acc": op.acc}[role][0]
+                code = lane_word[role]
+                if addr >= STORED:
+                    continue
+                if code < SEL_MN:
+                    got = (("lx", code // 2), word["lx"][code // 2][code % 2])
+                elif code < SEL_CB:
+                    got = (("mn", (code - SEL_MN) // 2), word["mn"][(code - SEL_MN) // 2][code % 2])
+                elif code < SEL_R:
+                    got = (("cb", op.lane), word["cb"][op.lane][code - SEL_CB])
+                elif code < SEL_SCALE_LOW:
+                    got = (("r", 0), word["r"][code - SEL_R])
+                else:
+                    sys.exit("stored operand with a constant select")
+                if got != bank_of(addr):
+                    sys.exit(f"step {op.time} lane {op.lane} {role} reads {got}, "
+                             f"not {bank_of(addr)}")
+                if bank_writes.get((op.time, got[0])) == got[1]:
+                    sys.exit(f"step {op.time} reads a word written in the same cycle")
+            continue
+        if got != want:
+            sys.exit(f"step {op.time} special-function operand reads {got}, not {want}")
+        if bank_writes.get((op.time, got[0])) == got[1]:
+            sys.exit(f"step {op.time} reads a word written in the same cycle")
+    for op in ops:
+        assert op.dst is None or entry_lane(op.dst) in (None, op.lane) or is_sfu(op)
 
 
 # =============================================================================
 # SystemVerilog output
 # =============================================================================
 
-
-def lane_word(op):
-    if op is None:
-        return 0
-    fields = []
-    fields.append((1, 1))
-    fields.append((1, 1 if op.kind == "fma" else 0))
-    fields.append((ADDR_W, op.a[0]))
-    fields.append((1, int(op.a[1])))
-    fields.append((1, int(op.a[2])))
-    fields.append((ADDR_W, op.c[0]))
-    fields.append((1, int(op.c[1])))
-    fields.append((1, int(op.flags.get("c_from_a", False))))
-    fields.append((ADDR_W, op.acc[0]))
-    fields.append((1, int(op.acc[1])))
-    fields.append((1, int(op.forward)))
-    b_entry = op.flags.get("b_entry")
-    fields.append((1, int(b_entry is not None)))
-    fields.append((ADDR_W, b_entry if b_entry is not None else op.dst))
-    fields.append((1, int(op.flags.get("diag", False))))
-    fields.append((1, int(op.flags.get("check", False))))
-    return pack(fields)
-
-
-def sfu_word(op):
-    if op is None:
-        return 0
-    return pack([(1, 1), (1, int(op.kind == "rsq")), (1, int(op.flags.get("pivot", False))),
-                 (ADDR_W, op.src), (ADDR_W, op.dst)])
-
-
-LANE_W = 1 + 1 + ADDR_W + 2 + ADDR_W + 2 + ADDR_W + 2 + 1 + ADDR_W + 2
-SFU_W = 3 + 2 * ADDR_W
-STEP_W = 1 + SFU_W + LANES * LANE_W
+BANK_W = 6
+HALF_W = 5
+R_W = 4
+LANE_SEL_W = 6
+LANE_W = 1 + 1 + 3 * LANE_SEL_W + 2 + 2 + 2 + 3 + BANK_W + 3 + 2
+SFU_W = 3 + 3 + 1 + 1 + 3 + BANK_W
+PORTS_W = LANES * 2 * (BANK_W + 2 * HALF_W) + 2 * R_W + (3 * LANES + 1) * 2
+STEP_BITS = 1 + SFU_W + PORTS_W + LANES * LANE_W
 
 
 def pack(fields):
     word = 0
     for width, value in fields:
-        assert 0 <= value < (1 << width)
+        assert 0 <= value < (1 << width), (width, value)
         word = (word << width) | value
     return word
 
 
-def emit_sv(ops, lane_at, steps, out):
-    sfu_at = {op.time: op for op in ops if is_sfu(op)}
-    digits = (STEP_W + 3) // 4
+def build_words(ops, lane_at, steps):
+    """Field values of every step, before packing."""
+    words = []
+    for t in range(steps + 1):
+        words.append({
+            "cb": [[0, 0] for _ in range(LANES)],
+            "lx": [[0, 0] for _ in range(LANES)],
+            "mn": [[0, 0] for _ in range(LANES)],
+            "r": [0, 0],
+            "re": {},
+            "lane": [None] * LANES,
+            "sfu": None,
+            "sfu_src_lane": 0,
+            "sfu_src_port": 0,
+        })
+    for op in ops:
+        word = words[op.time]
+        for role, (bank, offset, port) in op.ports.items():
+            kind = bank[0]
+            word["re"][(kind, bank[1], port)] = 1
+            if kind == "r":
+                word["r"][port] = offset
+            else:
+                word[kind][bank[1]][port] = offset
+        if is_sfu(op):
+            bank, _, port = op.ports["src"]
+            word["sfu"] = op
+            word["sfu_src_lane"] = bank[1]
+            word["sfu_src_port"] = port
+        else:
+            fields = {"op": op}
+            for role in ("a", "c", "acc"):
+                if role == "c" and op.flags.get("c_from_a"):
+                    fields[role] = 0
+                elif role == "acc" and op.forward:
+                    fields[role] = SEL_CONST["ZERO"]
+                else:
+                    fields[role] = select(op, role)
+            word["lane"][op.lane] = fields
+    return words
+
+
+def lane_bits(fields):
+    if fields is None:
+        return 0
+    op = fields["op"]
+    if "b_entry" in op.flags:
+        bank, offset = b_bank(op.flags["b_entry"])
+        dst, b_index = DST_B, bank[1]
+    else:
+        bank, offset = bank_of(op.dst)
+        dst, b_index = {"cb": DST_CB, "lx": DST_LX, "mn": DST_MN}[bank[0]], 0
+    return pack([(1, 1),
+                 (LANE_SEL_W, fields["a"]), (LANE_SEL_W, fields["c"]), (LANE_SEL_W, fields["acc"]),
+                 (1, 1 if op.kind == "fma" else 0), (1, int(op.a[1])), (1, int(op.a[2])),
+                 (1, int(op.c[1])), (1, int(op.flags.get("c_from_a", False))),
+                 (1, int(op.acc[1])), (1, int(op.forward)),
+                 (3, dst), (BANK_W, offset), (3, b_index),
+                 (1, int(op.flags.get("diag", False))), (1, int(op.flags.get("check", False)))])
+
+
+def sfu_bits(word):
+    op = word["sfu"]
+    if op is None:
+        return 0
+    bank, offset = bank_of(op.dst)
+    to_r = bank[0] == "r"
+    return pack([(1, 1), (1, int(op.kind == "rsq")), (1, int(op.flags.get("pivot", False))),
+                 (3, word["sfu_src_lane"]), (1, word["sfu_src_port"]), (1, int(to_r)),
+                 (3, 0 if to_r else bank[1]), (BANK_W, offset)])
+
+
+def step_bits(word, last):
+    fields = [(1, int(last)), (SFU_W, sfu_bits(word))]
+    for port in reversed(range(2)):
+        fields.append((1, word["re"].get(("r", 0, port), 0)))
+    for kind in ("mn", "lx", "cb"):
+        for lane in reversed(range(LANES)):
+            for port in reversed(range(2)):
+                fields.append((1, word["re"].get((kind, lane, port), 0)))
+    for port in reversed(range(2)):
+        fields.append((R_W, word["r"][port]))
+    for kind, width in (("mn", HALF_W), ("lx", HALF_W), ("cb", BANK_W)):
+        for lane in reversed(range(LANES)):
+            for port in reversed(range(2)):
+                fields.append((width, word[kind][lane][port]))
+    for lane in reversed(range(LANES)):
+        fields.append((LANE_W, lane_bits(word["lane"][lane])))
+    return pack(fields)
+
+
+def emit_sv(words, steps, out):
+    digits = (STEP_BITS + 3) // 4
     lines = []
     lines.append("// " + "=" * 77)
     lines.append("// ils_mmse_inv_table.sv : Inversion micro-op schedule")
@@ -486,13 +759,9 @@ def emit_sv(ops, lane_at, steps, out):
     lines.append("    case (seq_table_step)")
     # the last step sees every result written
     for t in range(steps + 1):
-        word = 0
-        for lane in reversed(range(LANES)):
-            word = (word << LANE_W) | lane_word(lane_at.get((t, lane)))
-        word = word | (sfu_word(sfu_at.get(t)) << (LANES * LANE_W))
-        word = word | (int(t == steps) << (LANES * LANE_W + SFU_W))
+        word = step_bits(words[t], t == steps)
         if word:
-            lines.append(f"      10'd{t}: uop = {STEP_W}'h{word:0{digits}x};")
+            lines.append(f"      10'd{t}: uop = {STEP_BITS}'h{word:0{digits}x};")
     lines.append("      default: uop = '0;")
     lines.append("    endcase")
     lines.append("  end")
@@ -515,12 +784,14 @@ def main():
     args = parser.parse_args()
 
     ops = build_program()
-    lane_at = schedule(ops)
-    check(ops, lane_at)
+    ports = Ports()
+    lane_at = schedule(ops, ports)
     steps = finish_time(ops)
-    if steps >= 1 << ADDR_W:
+    if steps >= 1 << STEP_W:
         sys.exit("schedule longer than the step counter")
-    emit_sv(ops, lane_at, steps, args.out)
+    words = build_words(ops, lane_at, steps)
+    check(ops, lane_at, words)
+    emit_sv(words, steps, args.out)
     if args.report:
         lane_ops = sum(1 for op in ops if not is_sfu(op))
         forwarded = sum(1 for op in ops if op.forward)
@@ -529,7 +800,7 @@ def main():
               f"lane use {lane_ops / (LANES * steps):.2f}, pivots {pivots}")
         last_x = max(op.time for op in ops if op.dst is not None and BASE_X <= op.dst < BASE_R)
         last_m = max(op.time for op in ops if op.dst is not None and BASE_M <= op.dst < BASE_N)
-        print(f"last M issue {last_m}, last X issue {last_x}")
+        print(f"last M issue {last_m}, last X issue {last_x}, step bits {STEP_BITS}")
 
 
 if __name__ == "__main__":

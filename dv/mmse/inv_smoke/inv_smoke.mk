@@ -16,7 +16,9 @@ INV_SMOKE_RTL   := rtl/ils_pkg.sv \
                    rtl/ils_sfu_unpack.sv \
                    rtl/ils_mmse_inv_table.sv \
                    rtl/ils_mmse_inv_lane.sv \
+                   rtl/ils_ram_rf.sv \
                    rtl/ils_mmse_inv_file.sv \
+                   rtl/ils_mmse_inv_bbuf.sv \
                    rtl/ils_mmse_inv_layer.sv \
                    rtl/ils_mmse_inv.sv
 INV_SMOKE_CHECK := rtl/ils_mmse_inv_checker.sv

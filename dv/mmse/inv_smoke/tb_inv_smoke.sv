@@ -298,8 +298,9 @@ module tb_inv_smoke;
     if ($test$plusargs("trace")) begin
       repeat (3000) begin
         @(posedge clk);
-        $display("%0d v%b r%b cnt%0d full%b run%b step%0d wv%b", cycle, gram_inv_valid,
-                 inv_gram_ready, dut.abuf_count_q, dut.abuf_full_q, dut.seq_run_q,
+        $display("%0d v%b r%b row%0d column%0d full%b run%b step%0d wv%b", cycle,
+                 gram_inv_valid, inv_gram_ready, dut.abuf_row_q, dut.abuf_column_q,
+                 dut.abuf_full_q, dut.seq_run_q,
                  dut.seq_step_q, inv_weight_valid);
       end
     end
