@@ -157,7 +157,7 @@ numbered M1 to M5.
    * - M3
      - The inversion budget was off by a factor of two. 2,100 complex multiply-adds are 8,400 FMA operations (9,400 with the norms and the row scale), so 16 FMAs at 50 % use need about 1,180 cycles per set, which misses the 1,024-cycle cadence and the 90 % target for 256-RE sets.
      - medium
-     - The inversion has 32 binary32 FMAs in eight complex lanes and a static schedule of 571 steps, given in the Ilsan-MMSE Architecture, section 3.
+     - The inversion has 32 binary32 FMAs in eight complex lanes and a static schedule of 693 steps, given in the Ilsan-MMSE Architecture, section 3.
      - ``test-mmse-inv`` (cycles per set with sets back to back), ``test-mmse-perf`` perf_b2b (256-RE sets at 90 % apply utilization)
    * - M4
      - The 4,096-cycle latency target failed in the plan's own throughput test. With 288-RE sets a set queues behind four apply periods, so its weights are ready about 4,500 cycles after its last channel beat, and nothing measured the figure.

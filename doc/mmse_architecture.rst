@@ -111,17 +111,18 @@ after it is accepted, and the slice passes one beat per cycle with no bubble.
 3.1 Datapath
 ------------
 
-``ils_mmse_inv`` runs one static schedule for every set. A table of 571
+``ils_mmse_inv`` runs one static schedule for every set. A table of 693
 steps (``ils_mmse_inv_table``, written by
 ``rtl/tables/gen_ils_mmse_inv_table.py``) issues in each step up to one
 operation to each of eight complex lanes and one to the special-function
-pipeline (``ils_sfu_newton``). A lane holds four ``ils_fma``, two inner and
-two outer as in the core's complex multiply-accumulate, so the unit has 32
-FMAs. The schedule is the same for both modes and every ``K``. Both modes'
-per-layer values are computed, and the mode selects one set of them.
+pipeline (``ils_sfu_newton``), and names the bank words that the step reads.
+A lane holds four ``ils_fma``, two inner and two outer as in the core's
+complex multiply-accumulate, so the unit has 32 FMAs. The schedule is the
+same for both modes and every ``K``. Both modes' per-layer values are
+computed, and the mode selects one set of them.
 
 The operations are listed below. The operands a, c and acc are read from
-the entries, and a read can flip the signs of a (negate), of a.im
+the banks, and a read can flip the signs of a (negate), of a.im
 (conjugate), of c.im and of acc.
 
 .. table:: Inversion operations
@@ -140,121 +141,160 @@ fma(x.re, x.re, fma(x.im, x.im, q)). A scale by r_l or s_k is an FMA with
 acc = -0 in both parts. M_ij = -L_ij for i = j+1 is an FMA of -0 times 1.0
 plus -L_ij.
 
-The latencies that the schedule obeys are given below, counted from the
-step in which the operands are read.
+A step's bank addresses leave the table register in the step's own cycle
+(p1), and the banks return the words in the next cycle (p2), when the
+operand network selects and modifies them into the first lane stage. A
+lane result is written eight cycles after issue and a special-function
+result eleven. The latencies that the schedule obeys are given below,
+counted from the step in which the operands are read.
 
 .. table:: Schedule latencies
 
    =============================================== ======
    Path                                            Cycles
    =============================================== ======
-   lane result readable by a later step            8
+   lane result readable by a later step            9
    accumulator forwarded from the own lane result  4
-   special-function result readable                11
+   special-function result readable                12
    row scale s_k after its inputs are readable     1
    =============================================== ======
 
 A CMAC that continues a sum in the same lane exactly four steps later takes
-its accumulator from the lane's result register at the inner add stage.
-Every other operand is read from the entries.
+its accumulator from the lane's result register at the inner add stage and
+reads no bank for it. Every other operand is read from the banks.
 
-3.2 Entries and buffers
------------------------
+3.2 Banks
+---------
 
-Every entry is a flop in ``ils_mmse_inv_file``, and nothing is reused
-within a set. The entries and buffers are listed below.
+The storage is listed below. Nothing is reused within a set. The register
+files are ASAP7 ``fakeregfile_64x64`` macros (64 words of 64 bits, one
+write port and one registered read port) behind ``ils_ram_rf``, which
+places one macro per read port and writes the copies together. A word
+holds one complex binary32 entry, or a per-layer entry with an imaginary
+part of +0.
 
 .. table:: Inversion storage
 
-   ====================== ======= ====== =============================================
-   Region                 Entries Bits   Contents
-   ====================== ======= ====== =============================================
-   A receive half         136     64     beats of A in arrival order
-   C                      136     64     c_ik, i >= k, updated in place
-   L, M, N                120     64     strictly lower entries each
-   X                      136     64     upper triangle, sums kept in place
-   r                      16      64     rcp(d_l) with imaginary part +0
-   per-layer              240     32     t, mu, rcp(t), SINR, rcp(mu), four partial
-                                         norms, three sums, n, 2^-8 X_kk, rsq(n)
-   B halves               2 x 256 64     rows of B and the set record per half
-   ====================== ======= ====== =============================================
+   ================ ===== ====== ===== ====== ============================================
+   Bank             Count Words  Reads Macros Contents
+   ================ ===== ====== ===== ====== ============================================
+   entry (cb)       8     64     2     16     rows p and 15-p of C in two halves of 17
+                                              words, 30 per-layer entries
+   L and X (lx)     8     32     2     16     columns p and 15-p of X (17), rows p and
+                                              15-p of L (15)
+   M and N (mn)     8     30     2     16     rows p and 15-p of M and N (15 each)
+   B                8     64     1     8      columns j and j+8 of B, both halves
+   r                1     16     2     flops  rcp(d_l), real part only (512 bits)
+   layer copies     6     16     any   flops  mu, SINR scale, SINR, n, threshold and
+                                              rsq(n) of every layer (3,072 bits)
+   ================ ===== ====== ===== ====== ============================================
 
-The entries are distributed over the lanes. Lane p owns rows p and 15-p of
-C, L, M and N, columns p and 15-p of X and the per-layer entries of layers
-p and 15-p, 109 entries per lane. Every operation runs in the lane that owns
-its result, so each entry is written by one lane, and r and the per-layer
-entries also by the special-function pipeline. A sum continues in the lane
-that holds it, so the accumulator is always an own entry.
+Lane p owns rows p and 15-p of C, L, M and N, columns p and 15-p of X and
+the per-layer entries of layers p and 15-p, and its three banks hold
+exactly these. Every operation runs in the lane that owns its result, so a
+lane writes only its own banks, and the entry banks are also written by the
+special-function pipeline. B is banked by column instead, so that one row
+can leave in two reads, and a lane writes B through a crossbar.
 
-Each lane has three read ports (a, c, acc) and the special-function
-pipeline one, 25 in all. Each port is its own multiplexer, so reads never
-conflict, and it reaches only the entries its operations use, as listed
-below. A port's address comes from the table register, and the read data
-is registered before the first lane stage. A norm step takes c from the a
-read.
+The A receive buffer is the idle half of the entry banks. Beat n holds A_ji
+for j <= i and is written as c_ij = conj(A_ji) (c_jj = A_jj) straight into
+word j of row i in the entry bank of row i's lane, and the set that starts
+takes the half as its C. No copy is made, and the two halves alternate per
+set. A beat shares the bank's write port with the running set, so
+``inv_gram_ready`` is low for a cycle in which the next beat's bank is
+written by its lane or by the special-function pipeline. Both are known a
+cycle ahead from the issue pipeline.
 
-.. table:: Read port reach
+r and the layer copies are flops. r is 512 bits and is read by every
+lane as the column operand, so a macro would hold it at one eighth of its
+words. The layer copies are read all at once by the drop decisions and row
+scales, which no register file offers, and are written together with the
+per-layer entries. The row scales are registered from the copies and the
+constants +0, -0, 1.0, -1.0, S2, -S2 and 2^-8 come from the operand
+network, so neither is stored in a bank.
 
-   ================= ===== ================================================ =======
-   Port              Count Stored entries reached                           Entries
-   ================= ===== ================================================ =======
-   a                 8     own C, L and per-layer, all of M and X           318
-   acc               8     own C, L, M, X and per-layer                     94
-   c                 8     L, M, N and r                                    376
-   special function  1     C and per-layer                                  376
-   ================= ===== ================================================ =======
+3.3 Read ports and operand network
+----------------------------------
 
-The a, c and acc ports also reach the constants +0, -0, 1.0, -1.0, S2, -S2
-and 2^-8, and the c port the 16 row scales. The generator checks every
-read and write against this reach, and the bound checker asserts that no
-two lanes write one entry in one cycle.
+Each bank port reads one word per step. Every lane sees every L and X and
+M and N port, so an entry that several lanes need in one step (a column of
+L, M or N, or an M or X entry of another lane) is read once and broadcast.
+The reach of each operand is listed below.
 
-The A receive half is copied into C in the cycle in which a set starts,
-which frees it at once, so the receive half and C act as the two halves of
-the A buffer. A set starts when the receive half is full and the B half it
-will write is free. The B half is offered to the weight stage from the
-cycle after the last step, one row per beat, and is freed by the beat with
-``inv_weight_last``. At most three sets are inside the unit: one in the
-receive half and two owning the B halves, one of them possibly running.
+.. table:: Operand reach
 
-3.3 Schedule
+   ================= ========================================================
+   Operand           Sources
+   ================= ========================================================
+   a                 every lx and mn port, own cb ports, constants
+   c                 every lx and mn port, r ports, own row scales, constants
+   acc               own cb, lx and mn ports, constants
+   special function  every cb port
+   ================= ========================================================
+
+The three banks per lane keep every operation within two reads of one
+bank. An update of c reads its own C twice (a and acc), an update of M its
+own L or M and the M column of another lane, which may be its own bank, and
+a term of X reads M and N of row l and accumulates in its own X.
+
+The bank rules are given below. The generator keeps them, and
+``ils_mmse_inv_file_checker`` and ``ils_mmse_inv_checker`` assert them in
+simulation.
+
+.. table:: Bank rules
+
+   ========================================================== =======================
+   Rule                                                       Asserted by
+   ========================================================== =======================
+   at most one write per bank and cycle (lane, special        a_cb_one_write,
+   function, beat of A)                                       a_write_clash
+   no port reads the word written at the same edge            a_read_write_apart
+   acc reads only its own lane's banks                        a_acc_own
+   ========================================================== =======================
+
+3.4 Schedule
 ------------
 
 The generator lists the operations in the order of the interface
 specification, section 6.3, and derives each read's producer from that
 order. It then places the operations step by step, highest first by the
-longest latency path to the end of the set, and replays the result to check
-that every read sees its producer. Each c_ik therefore still receives its
-updates in increasing l, and each sum of M, X and the norms keeps its
-order. The phases overlap as shown below.
+longest latency path to the end of the set, where an operation fits if its
+operands' producers are readable, its lane is free, each bank it reads has
+a port left or already reads the same word, its write cycle finds the
+bank's write port free, and no read meets a write of the same word in one
+cycle. Each c_ik therefore still receives its updates in increasing l, and
+each sum of M, X and the norms keeps its order.
+
+The generator then replays the table. Each operand is read through the
+emitted select and port word and must name the entry's bank and word, each
+read must see its program-order producer, and each bank write must be the
+only one in its cycle and meet no read of the same word. The phases
+overlap as shown below.
 
 .. table:: Schedule phases
 
    ============================== =============================== ===========
    Phase                          Operations                      Steps
    ============================== =============================== ===========
-   Pivots and L                   16 RCP, 120 FMA                 0 to 405
-   Updates of c                   680 CMAC                        19 to 397
-   Inverse of L                   560 CMAC, 15 FMA                34 to 412
-   Scaled columns N               120 FMA                         42 to 430
-   X = M^H N                      816 CMAC                        12 to 471
-   Per-layer values, both modes   256 CMAC, 128 FMA, 48 RCP/RSQ   433 to 527
-   Row scale B = S X              256 FMA                         524 to 562
-   Drain                                                          563 to 570
+   Pivots and L                   16 RCP, 120 FMA                 0 to 451
+   Updates of c                   680 CMAC                        21 to 442
+   Inverse of L                   560 CMAC, 15 FMA                30 to 518
+   Scaled columns N               120 FMA                         43 to 561
+   X = M^H N                      816 CMAC                        13 to 601
+   Per-layer values, both modes   256 CMAC, 128 FMA, 48 RCP/RSQ   483 to 650
+   Row scale B = S X              256 FMA                         629 to 683
+   Drain                                                          684 to 692
    ============================== =============================== ===========
 
 The pivot chain sets the length. One pivot step is the reciprocal of d_l
-(11 cycles), the scale L_(l+1)l (8) and the update of c_(l+1)(l+1) (8), so
-the pivots issue every 27 steps and the last at step 405. X_ik then needs
-its last term with N_15,k, and precoding adds the norms, n_k and rsq(n_k)
-before the row scale. The lanes carry 2,951 operations in 571 steps, 65 %
-of their issue slots. Placing each operation in the lane that owns its
-result costs 13 steps against a free choice of lane.
+(12 cycles), the scale L_(l+1)l (9) and the update of c_(l+1)(l+1) (9), so
+the pivots issue every 30 steps or a little more and the last at step 451.
+The lanes carry 2,951 operations in 693 steps, 53 % of their issue slots.
 
-3.4 Cycle counts
+3.5 Cycle counts
 ----------------
 
-The counts below were measured with the smoke testbench and streams that
+The counts below were measured with ``make test-mmse-inv`` on streams that
 never stall.
 
 .. table:: Inversion cycle counts
@@ -263,21 +303,26 @@ never stall.
    Quantity                                               Cycles
    ====================================================== ======
    A beats                                                136
-   start, copy of A into C                                1
-   schedule                                               571
-   B rows                                                 16
-   first A beat taken to last B row offered, idle unit    723
-   interval between sets, inversion saturated             572
+   start                                                  1
+   schedule, 693 steps                                    693
+   B rows, three cycles each, to the last row offered     47
+   first A beat taken to last B row offered, idle unit    877
+   interval between sets, inversion saturated             694
    ====================================================== ======
 
-3.5 Failure and layer values
+A row of B is read as columns 0 to 7 and then 8 to 15 from all eight B
+banks. The second read stays on the bank outputs while the row is offered,
+so no row register is needed for it, and the next row is read once the
+row is taken.
+
+3.6 Failure and layer values
 ----------------------------
 
 The pivot test (a positive normal d_l) is made on the operand of each pivot
 reciprocal. Each final X entry (with the imaginary part of a diagonal entry
 set to +0) and each B entry is tested for infinity and NaN as it is
 written. The drop decisions, values and row scales are combinational in the
-per-layer entries, and the scales are registered for the row-scale reads.
+layer copies, and the scales are registered for the row-scale reads.
 After the last step the set record is stored with its B half, with
 ``INV_FAILED`` set on a failure of a set whose descriptor is legal and
 ``LAYER_DROPPED`` set when the dropped mask is nonzero. A set that failed

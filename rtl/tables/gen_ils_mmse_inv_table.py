@@ -634,7 +634,6 @@ LANE_SEL_W = 6
 LANE_W = 1 + 1 + 3 * LANE_SEL_W + 2 + 2 + 2 + 3 + BANK_W + 3 + 2
 SFU_W = 3 + 3 + 1 + 1 + 3 + BANK_W
 PORTS_W = LANES * 2 * (BANK_W + 2 * HALF_W) + 2 * R_W + (3 * LANES + 1) * 2
-STEP_BITS = 1 + SFU_W + PORTS_W + LANES * LANE_W
 
 
 def pack(fields):
@@ -717,8 +716,15 @@ def sfu_bits(word):
                  (3, 0 if to_r else bank[1]), (BANK_W, offset)])
 
 
-def step_bits(word, last):
+def issue_bits(word, last):
     fields = [(1, int(last)), (SFU_W, sfu_bits(word))]
+    for lane in reversed(range(LANES)):
+        fields.append((LANE_W, lane_bits(word["lane"][lane])))
+    return pack(fields)
+
+
+def read_bits(word):
+    fields = []
     for port in reversed(range(2)):
         fields.append((1, word["re"].get(("r", 0, port), 0)))
     for kind in ("mn", "lx", "cb"):
@@ -731,13 +737,27 @@ def step_bits(word, last):
         for lane in reversed(range(LANES)):
             for port in reversed(range(2)):
                 fields.append((width, word[kind][lane][port]))
-    for lane in reversed(range(LANES)):
-        fields.append((LANE_W, lane_bits(word["lane"][lane])))
     return pack(fields)
 
 
+ISSUE_BITS = 1 + SFU_W + LANES * LANE_W
+READ_BITS = PORTS_W
+
+
+def emit_case(lines, words, steps, target, width, bits):
+    digits = (width + 3) // 4
+    lines.append("  always_comb begin")
+    lines.append(f"    case (seq_table_step)")
+    for t in range(steps + 1):
+        word = bits(words[t], t)
+        if word:
+            lines.append(f"      10'd{t}: {target} = {width}'h{word:0{digits}x};")
+    lines.append(f"      default: {target} = '0;")
+    lines.append("    endcase")
+    lines.append("  end")
+
+
 def emit_sv(words, steps, out):
-    digits = (STEP_BITS + 3) // 4
     lines = []
     lines.append("// " + "=" * 77)
     lines.append("// ils_mmse_inv_table.sv : Inversion micro-op schedule")
@@ -755,16 +775,14 @@ def emit_sv(words, steps, out):
     lines.append("")
     lines.append("  step_t uop;")
     lines.append("")
-    lines.append("  always_comb begin")
-    lines.append("    case (seq_table_step)")
-    # the last step sees every result written
-    for t in range(steps + 1):
-        word = step_bits(words[t], t == steps)
-        if word:
-            lines.append(f"      10'd{t}: uop = {STEP_BITS}'h{word:0{digits}x};")
-    lines.append("      default: uop = '0;")
-    lines.append("    endcase")
-    lines.append("  end")
+    # Issue fields and bank read words are two tables, each under the flow's
+    # limit for one memory.
+    lines.append("  // operations, the last step seeing every result written")
+    emit_case(lines, words, steps, "{uop.last, uop.sfu, uop.lane}", ISSUE_BITS,
+              lambda word, t: issue_bits(word, t == steps))
+    lines.append("")
+    lines.append("  // bank reads")
+    emit_case(lines, words, steps, "uop.read", READ_BITS, lambda word, t: read_bits(word))
     lines.append("")
     lines.append("  always_ff @(posedge clk) begin")
     lines.append("    if (seq_table_en) begin")
@@ -800,7 +818,8 @@ def main():
               f"lane use {lane_ops / (LANES * steps):.2f}, pivots {pivots}")
         last_x = max(op.time for op in ops if op.dst is not None and BASE_X <= op.dst < BASE_R)
         last_m = max(op.time for op in ops if op.dst is not None and BASE_M <= op.dst < BASE_N)
-        print(f"last M issue {last_m}, last X issue {last_x}, step bits {STEP_BITS}")
+        print(f"last M issue {last_m}, last X issue {last_x}, "
+              f"step bits {ISSUE_BITS} + {READ_BITS}")
 
 
 if __name__ == "__main__":

@@ -284,8 +284,8 @@ those of the requirements.
 | Weight latency of a set into an idle block | 2,218 cycles in both modes | 3,072 cycles | `test-mmse-perf` |
 | Worst normwise output error against NumPy float64, condition number up to 1,000 (47 sets) | 1.29e-4 | 1e-3 | `test-mmse-perf` |
 | Worst relative SINR error (47 sets) | 2.55e-5 | 1e-3 | `test-mmse-perf` |
-| Inversion, first A beat to last row of B, idle unit | 723 cycles | 950 cycles | `test-mmse-inv` |
-| Inversion, sets back to back | 572 cycles per set | 1,024 | `test-mmse-inv` |
+| Inversion, first A beat to last row of B, idle unit | 877 cycles | 950 cycles | `test-mmse-inv` |
+| Inversion, sets back to back | 694 cycles per set | 1,024 | `test-mmse-inv` |
 | Inversion, worst error of B and of the per-layer values against NumPy float64 (185 sets) | 2.9e-5 and 3.1e-5 | 1e-3 | `test-mmse-inv` |
 | Gram and weight stages, sets back to back | 577 and 1,024 cycles per set | 1,024 | `test-mmse-gram`, `test-mmse-weight` |
 | Outputs, info records and registers against the reference model | bit exact in all 20 tests | bit exact | `test-mmse-top` |
