@@ -205,6 +205,9 @@ set. A beat shares the bank's write port with the running set, so
 written by its lane or by the special-function pipeline. Both are known a
 cycle ahead from the issue pipeline.
 
+The L and X and the M and N banks fill half of their macros. They are
+macros all the same, because 32,768 bits of flops behind two read
+multiplexers per bank would cost more cells than the rest of the storage.
 r and the layer copies are flops. r is 512 bits and is read by every
 lane as the column operand, so a macro would hold it at one eighth of its
 words. The layer copies are read all at once by the drop decisions and row

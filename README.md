@@ -278,10 +278,10 @@ those of the requirements.
 
 | Figure | Result | Target | Make target |
 |--------|--------|--------|-------------|
-| Slot of 137 sets (136 of 288 REs, one of 144), 16 layers, detection | 159,545 cycles, 99.99 % apply utilization | 200,000 cycles, 95 % | `test-mmse-perf` |
-| The same slot, precoding | 159,545 cycles, 99.99 % apply utilization | 200,000 cycles, 95 % | `test-mmse-perf` |
+| Slot of 137 sets (136 of 288 REs, one of 144), 16 layers, detection | 159,669 cycles, 99.99 % apply utilization | 200,000 cycles, 95 % | `test-mmse-perf` |
+| The same slot, precoding | 159,669 cycles, 99.99 % apply utilization | 200,000 cycles, 95 % | `test-mmse-perf` |
 | Back-to-back sets of 256 REs, apply utilization | 99.96 % (detection), 99.96 % (precoding) | 90 % | `test-mmse-perf` |
-| Weight latency of a set into an idle block | 2,218 cycles in both modes | 3,072 cycles | `test-mmse-perf` |
+| Weight latency of a set into an idle block | 2,342 cycles in both modes | 3,072 cycles | `test-mmse-perf` |
 | Worst normwise output error against NumPy float64, condition number up to 1,000 (47 sets) | 1.29e-4 | 1e-3 | `test-mmse-perf` |
 | Worst relative SINR error (47 sets) | 2.55e-5 | 1e-3 | `test-mmse-perf` |
 | Inversion, first A beat to last row of B, idle unit | 877 cycles | 950 cycles | `test-mmse-inv` |
@@ -304,16 +304,17 @@ of the cycle assumed outside the unit on every port.
 
 Every unit meets the clock. The table below gives each unit's cells and
 worst path from its own run, on a machine shared with other jobs. The
-slowest runs were the inversion (1 hour 40 minutes of synthesis, most of it
-in the technology mapping of the entry file) and the apply array (26
-minutes).
+slowest run was the apply array (26 minutes). The inversion took 18 minutes
+(2 minutes 45 seconds of canonicalization, 14 minutes of synthesis and
+54 seconds of timing), and its cells include its 56 register-file macros
+and its micro-op table (17,535 cells).
 
 | Unit | Cells | Worst setup slack | Logic levels | Worst path | Make target |
 |------|-------|-------------------|--------------|------------|-------------|
 | Channel ingress | 5,132 | +740.6 ps | 6 | ENABLE input to the slot take output | `synth-timing-mmse-chan` |
 | Channel buffer (four slots of 64 x 256 macros) | 8,044 | +977.9 ps | 1 | reset input to the free-slot output | `synth-timing-mmse-hbuf` |
 | Gram | 198,525 | +791.9 ps | 35 | operand register to the product register | `synth-timing-mmse-gram` |
-| Inversion | 1,675,983 | +550.7 ps | 39 | FMA result forwarded into the next FMA's add stage | `synth-timing-mmse-inv` |
+| Inversion (56 register-file macros of 64 x 64) | 462,677 | +542.4 ps | 40 | CMAC select of the outer FMA addend to its sum register | `synth-timing-mmse-inv` |
 | Weight stage | 378,262 | +627.0 ps | 40 | product operand to the low half of the partial sum | `synth-timing-mmse-weight` |
 | Apply array, four rows | 922,867 | +388.8 ps | 43 | row accumulator, low to high half | `synth-timing-mmse-apply` |
 | Register block | 2,027 | +973.5 ps | 1 | reset input to the AXI4-Lite read-address ready | `synth-timing-mmse-csr` |
@@ -321,7 +322,7 @@ minutes).
 The worst paths of the ingress, channel buffer and register block run from
 an input port to an output port, so each has 40 % of the cycle between the
 two 30 % budgets. The worst paths inside these units have +1,369.8 ps,
-+1,399.5 ps and +1,238.2 ps. The units add up to 3,190,840 cells.
++1,399.5 ps and +1,238.2 ps. The units add up to 1,977,534 cells.
 
 ## Release
 
@@ -378,7 +379,3 @@ or a feature not yet built.
 - MMSE block: the top-level testbench checks the stall counters only for
   their sum against CYCLES, and APPLY_BUSY as four cycles per RE on clean
   traffic. The register test checks each counter against its events.
-- MMSE block: the inversion keeps about 100,000 bits of entries and buffers
-  in flops behind 25 read multiplexers, which dominate its area. It is the
-  largest unit at 1,675,983 cells (`synth-timing-mmse-inv`), and the
-  technology mapping of its entry file takes about an hour.
