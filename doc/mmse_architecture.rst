@@ -166,7 +166,9 @@ reads no bank for it. Every other operand is read from the banks.
 3.2 Banks
 ---------
 
-The storage is listed below. Nothing is reused within a set. The register
+The storage is listed below. Nothing is reused within a set. The lane banks,
+r, the layer copies and the operand network are in ``ils_mmse_inv_file``,
+and the B banks in ``ils_mmse_inv_bbuf``. The register
 files are ASAP7 ``fakeregfile_64x64`` macros (64 words of 64 bits, one
 write port and one registered read port) behind ``ils_ram_rf``, which
 places one macro per read port and writes the copies together. A word

@@ -44,9 +44,13 @@ module ils_mmse_inv_file_checker
     end
   end
 
+  // With the unit as the top level, Verilator reads the disable condition as
+  // a synchronous use of the reset that the flops take asynchronously.
+  /* verilator lint_off SYNCASYNCNET */
   a_cb_one_write :
   assert property (@(posedge clk) disable iff (!rst_n) cb_writers_over == '0)
   else $error("ils_mmse_inv_file: two writes to one entry bank in a cycle");
+  /* verilator lint_on SYNCASYNCNET */
 
   // ===========================================================================
   // Reads against writes

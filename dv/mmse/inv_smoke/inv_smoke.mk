@@ -21,7 +21,8 @@ INV_SMOKE_RTL   := rtl/ils_pkg.sv \
                    rtl/ils_mmse_inv_bbuf.sv \
                    rtl/ils_mmse_inv_layer.sv \
                    rtl/ils_mmse_inv.sv
-INV_SMOKE_CHECK := rtl/ils_mmse_inv_checker.sv
+INV_SMOKE_CHECK := rtl/ils_mmse_inv_checker.sv \
+                   rtl/ils_mmse_inv_file_checker.sv
 INV_SMOKE_TB    := dv/model/ils_model_pkg.sv \
                    dv/mmse/inv_smoke/inv_smoke_ref_pkg.sv \
                    dv/mmse/inv_smoke/tb_inv_smoke.sv
