@@ -209,8 +209,9 @@ cycle ahead from the issue pipeline.
 
 The L and X and the M and N banks fill half of their macros. They are
 macros all the same, because their 32,768 bits as flops behind two 32-way
-read multiplexers per bank are estimated at 130,000 cells, which the unit's
-limit of 500,000 cells does not leave room for beside the FMAs.
+read multiplexers per bank are estimated at 130,000 cells, which the
+specification's limit of 500,000 cells for the unit does not leave room for
+beside the FMAs.
 r and the layer copies are flops. r is 512 bits and is read by every
 lane as the column operand, so a macro would hold it at one eighth of its
 words. The layer copies are read all at once by the drop decisions and row
