@@ -5,24 +5,37 @@ Ilsan-MMSE Architecture
 1 Units
 =======
 
-The block is built from the seven units below. The package ``ils_mmse_pkg``
-holds the shared types, and the top level ``ils_mmse`` connects the units,
-synchronizes the reset and keeps a free-running 32-bit cycle count used for
-the latency stamps.
+The block is built from the seven units below, which are listed with their
+submodules. The package ``ils_mmse_pkg`` holds the shared types, and the top
+level ``ils_mmse`` connects the units, synchronizes the reset and keeps a
+free-running 32-bit cycle count used for the latency stamps.
 
 .. table:: Units
 
-   =================== ==================================================================
-   Module              Contents
-   =================== ==================================================================
-   ``ils_mmse_chan``   descriptor check, channel beats into a free slot, framing checks
-   ``ils_mmse_hbuf``   four slots of 64 x 512 bits, one single-port RAM each, free list
-   ``ils_mmse_gram``   exact integer H^H H, conversion to binary32, S2 and unused layers
-   ``ils_mmse_inv``    LDL^H factorization, inverse, per-layer values and row scale
-   ``ils_mmse_weight`` row conversion, exact weight products, rounding, bank writes
-   ``ils_mmse_apply``  16 x 16 complex multiplier array, weight banks, output and info
-   ``ils_mmse_csr``    AXI4-Lite registers, sticky errors, interrupt and counters
-   =================== ==================================================================
+   =================== ============================= =========================================================
+   Module              Submodules                    Contents
+   =================== ============================= =========================================================
+   ``ils_mmse_chan``                                 descriptor check, channel beats into a free slot,
+                                                     framing checks
+   ``ils_mmse_hbuf``                                 four slots of 64 x 512 bits, one single-port RAM each,
+                                                     free list
+   ``ils_mmse_gram``   ``ils_mmse_gram_convert``     exact integer H^H H, S2 and unused layers, with the
+                                                     rounding of each exact sum to binary32 in the submodule
+   ``ils_mmse_inv``    ``ils_mmse_inv_file``,        LDL^H factorization, inverse, per-layer values and row
+                       ``ils_mmse_inv_lane``,        scale
+                       ``ils_mmse_inv_layer``,
+                       ``ils_mmse_inv_table``
+   ``ils_mmse_weight`` ``ils_mmse_weight_convert``,  row conversion, exact weight products, rounding, bank
+                       ``ils_mmse_weight_product``,  writes
+                       ``ils_mmse_weight_write``
+   ``ils_mmse_apply``  ``ils_mmse_apply_bank``,      16 x 16 complex multiplier array, weight banks, output
+                       ``ils_mmse_apply_row``,       and info
+                       ``ils_mmse_apply_issue``,
+                       ``ils_mmse_apply_info``,
+                       ``ils_mmse_skid``
+   ``ils_mmse_csr``                                  AXI4-Lite registers, sticky errors, interrupt and
+                                                     counters
+   =================== ============================= =========================================================
 
 2 Hand-overs
 ============

@@ -12,6 +12,7 @@ rtl/ils_sfu_seed.sv
 rtl/ils_sfu_unpack.sv
 rtl/ils_mmse_chan.sv
 rtl/ils_mmse_hbuf.sv
+rtl/ils_mmse_gram_convert.sv
 rtl/ils_mmse_gram.sv
 rtl/ils_mmse_inv_table.sv
 rtl/ils_mmse_inv_file.sv

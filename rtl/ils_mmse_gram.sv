@@ -45,11 +45,6 @@ module ils_mmse_gram
   localparam int unsigned TERM_W = PRODUCT_W + 1;
   localparam int unsigned LOW_W = 20;
   localparam int unsigned HIGH_W = GRAM_W - LOW_W;
-  localparam int unsigned MAG_W = GRAM_W - 1;
-  localparam int unsigned ZEROS_W = $clog2(MAG_W + 1);
-  localparam int unsigned F32_FRAC_W = 23;
-  localparam int unsigned F32_EXP_W = 8;
-  localparam int unsigned F32_BIAS = 127;
 
   localparam int unsigned FIFO_DEPTH = 16;
   localparam int unsigned CREDIT_W = $clog2(FIFO_DEPTH + 1);
@@ -58,7 +53,6 @@ module ils_mmse_gram
   localparam logic [LANE_W-1:0] LAST_LANE = LANE_W'(LANES - 1);
   localparam logic [LANE_W-1:0] LAST_GROUP_LANE = LANE_W'((UPPER - 1) % LANES);
   localparam logic [ROW_W-1:0] LAST_ROW = ROW_W'(ANTENNAS - 1);
-  localparam logic [F32_EXP_W-1:0] TOP_EXP = F32_EXP_W'(F32_BIAS + MAG_W - 1);
   localparam logic [CREDIT_W-1:0] CREDITS = CREDIT_W'(FIFO_DEPTH);
 
   // ===========================================================================
@@ -92,18 +86,6 @@ module ils_mmse_gram
 
   function automatic logic [K_W-1:0] used_layers(logic [K_W-1:0] k);
     return (k > K_W'(LAYERS)) ? K_W'(LAYERS) : k;
-  endfunction
-
-  function automatic logic [ZEROS_W-1:0] leading_zeros(logic [MAG_W-1:0] value);
-    logic [ZEROS_W-1:0] count;
-
-    count = ZEROS_W'(MAG_W);
-    for (int unsigned position = 0; position < MAG_W; position++) begin
-      if (value[position]) begin
-        count = ZEROS_W'(MAG_W - 1 - position);
-      end
-    end
-    return count;
   endfunction
 
   // ===========================================================================
@@ -450,152 +432,60 @@ module ils_mmse_gram
     logic last;
   } entry_ctrl_t;
 
-  pair_t                    issue_pair;
-  logic                     issue_used;
-  logic                     issue_diagonal;
-  logic                     valid_c0;
-  entry_ctrl_t              ctrl_c0;
-  logic                     add_s2_c0;
-  logic        [GRAM_W-1:0] value_c0       [PARTS];
-  logic                     keep_c0        [PARTS];
-  logic                     one_c0;
+  typedef struct packed {
+    entry_ctrl_t ctrl;
+    logic        add_s2;
+  } convert_side_t;
+
+  pair_t                                 issue_pair;
+  logic                                  issue_used;
+  logic                                  issue_diagonal;
+  convert_side_t                         issue_side;
+  logic          [PARTS-1:0][GRAM_W-1:0] issue_value;
+  logic          [PARTS-1:0]             issue_keep;
+  logic                                  issue_one;
 
   always_comb begin
-    issue_pair     = PAIRS[{hold_group_q, issue_lane_q}];
-    issue_used     = {1'b0, issue_pair.col} < record_layers_q[hold_tag_q];
-    issue_diagonal = issue_pair.row == issue_pair.col;
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue) begin
-      value_c0[PART_RE] <= hold_q[issue_lane_q][PART_RE];
-      value_c0[PART_IM] <= hold_q[issue_lane_q][PART_IM];
-      keep_c0[PART_RE]  <= issue_used;
-      keep_c0[PART_IM]  <= issue_used && !issue_diagonal;
-      one_c0            <= !issue_used && issue_diagonal;
-      ctrl_c0.tag       <= hold_tag_q;
-      ctrl_c0.last      <= (hold_group_q == LAST_GROUP) && issue_lane_last;
-      add_s2_c0         <= issue_used && issue_diagonal;
-    end
+    issue_pair           = PAIRS[{hold_group_q, issue_lane_q}];
+    issue_used           = {1'b0, issue_pair.col} < record_layers_q[hold_tag_q];
+    issue_diagonal       = issue_pair.row == issue_pair.col;
+    issue_value[PART_RE] = hold_q[issue_lane_q][PART_RE];
+    issue_value[PART_IM] = hold_q[issue_lane_q][PART_IM];
+    issue_keep[PART_RE]  = issue_used;
+    issue_keep[PART_IM]  = issue_used && !issue_diagonal;
+    issue_one            = !issue_used && issue_diagonal;
+    issue_side.ctrl.tag  = hold_tag_q;
+    issue_side.ctrl.last = (hold_group_q == LAST_GROUP) && issue_lane_last;
+    issue_side.add_s2    = issue_used && issue_diagonal;
   end
 
   // ===========================================================================
   // Integer to binary32
   // ===========================================================================
 
-  logic                        valid_c1;
-  logic                        valid_c2;
-  logic                        valid_c3;
-  logic                        valid_c4;
-  entry_ctrl_t                 ctrl_c1;
-  entry_ctrl_t                 ctrl_c2;
-  entry_ctrl_t                 ctrl_c3;
-  entry_ctrl_t                 ctrl_c4;
-  logic                        add_s2_c1;
-  logic                        add_s2_c2;
-  logic                        add_s2_c3;
-  logic                        add_s2_c4;
-  logic                        sign_c1    [PARTS];
-  logic        [    MAG_W-1:0] mag_c1     [PARTS];
-  logic                        sign_c2    [PARTS];
-  logic        [    MAG_W-1:0] mag_c2     [PARTS];
-  logic        [  ZEROS_W-1:0] zeros_c2   [PARTS];
-  logic                        sign_c3    [PARTS];
-  logic                        zero_c3    [PARTS];
-  logic        [    MAG_W-1:0] norm_c3    [PARTS];
-  logic        [F32_EXP_W-1:0] exp_c3     [PARTS];
-  logic        [         31:0] float_c4   [PARTS];
-  logic        [   GRAM_W-1:0] negated_c0 [PARTS];
-  logic                        round_up_c3[PARTS];
-  logic        [         30:0] rounded_c3 [PARTS];
+  logic                            valid_c4;
+  convert_side_t                   side_c4;
+  logic          [PARTS-1:0][31:0] float_c4;
+  entry_ctrl_t                     ctrl_c4;
+  logic                            add_s2_c4;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_c0 <= 1'b0;
-      valid_c1 <= 1'b0;
-      valid_c2 <= 1'b0;
-      valid_c3 <= 1'b0;
-      valid_c4 <= 1'b0;
-    end else begin
-      valid_c0 <= issue;
-      valid_c1 <= valid_c0;
-      valid_c2 <= valid_c1;
-      valid_c3 <= valid_c2;
-      valid_c4 <= valid_c3;
-    end
-  end
+  ils_mmse_gram_convert #(
+    .side_t(convert_side_t)
+  ) u_convert (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .gram_convert_valid   (issue),
+    .gram_convert_side    (issue_side),
+    .gram_convert_value   (issue_value),
+    .gram_convert_keep    (issue_keep),
+    .gram_convert_one     (issue_one),
+    .convert_gram_valid_c4(valid_c4),
+    .convert_gram_side_c4 (side_c4),
+    .convert_gram_float_c4(float_c4)
+  );
 
-  // magnitude
-  always_comb begin
-    for (int part = 0; part < PARTS; part++) begin
-      negated_c0[part] = -value_c0[part];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_c0) begin
-      ctrl_c1   <= ctrl_c0;
-      add_s2_c1 <= add_s2_c0;
-      for (int part = 0; part < PARTS; part++) begin
-        sign_c1[part] <= keep_c0[part] && value_c0[part][GRAM_W-1];
-        if (!keep_c0[part]) begin
-          mag_c1[part] <= MAG_W'((part == PART_RE) && one_c0);
-        end else if (value_c0[part][GRAM_W-1]) begin
-          mag_c1[part] <= negated_c0[part][MAG_W-1:0];
-        end else begin
-          mag_c1[part] <= value_c0[part][MAG_W-1:0];
-        end
-      end
-    end
-  end
-
-  // leading zeros
-  always_ff @(posedge clk) begin
-    if (valid_c1) begin
-      ctrl_c2   <= ctrl_c1;
-      add_s2_c2 <= add_s2_c1;
-      for (int part = 0; part < PARTS; part++) begin
-        sign_c2[part]  <= sign_c1[part];
-        mag_c2[part]   <= mag_c1[part];
-        zeros_c2[part] <= leading_zeros(mag_c1[part]);
-      end
-    end
-  end
-
-  // normalize
-  always_ff @(posedge clk) begin
-    if (valid_c2) begin
-      ctrl_c3   <= ctrl_c2;
-      add_s2_c3 <= add_s2_c2;
-      for (int part = 0; part < PARTS; part++) begin
-        sign_c3[part] <= sign_c2[part];
-        zero_c3[part] <= zeros_c2[part] == ZEROS_W'(MAG_W);
-        norm_c3[part] <= mag_c2[part] << zeros_c2[part];
-        exp_c3[part]  <= TOP_EXP - F32_EXP_W'(zeros_c2[part]);
-      end
-    end
-  end
-
-  // round to nearest even and pack
-  always_comb begin
-    for (int part = 0; part < PARTS; part++) begin
-      round_up_c3[part] = norm_c3[part][MAG_W-F32_FRAC_W-2]
-                        && ((|norm_c3[part][MAG_W-F32_FRAC_W-3:0])
-                            || norm_c3[part][MAG_W-F32_FRAC_W-1]);
-      rounded_c3[part] = {exp_c3[part], norm_c3[part][MAG_W-2-:F32_FRAC_W]}
-                       + 31'(round_up_c3[part]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_c3) begin
-      ctrl_c4   <= ctrl_c3;
-      add_s2_c4 <= add_s2_c3;
-      for (int part = 0; part < PARTS; part++) begin
-        float_c4[part] <= zero_c3[part] ? F32_ZERO : {sign_c3[part], rounded_c3[part]};
-      end
-    end
-  end
+  assign ctrl_c4   = side_c4.ctrl;
+  assign add_s2_c4 = side_c4.add_s2;
 
   // ===========================================================================
   // Noise loading

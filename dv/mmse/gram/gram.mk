@@ -10,6 +10,7 @@ GRAM_RTL     := rtl/ils_pkg.sv \
                 rtl/ils_fifo.sv \
                 rtl/ils_fma_lza.sv \
                 rtl/ils_fma.sv \
+                rtl/ils_mmse_gram_convert.sv \
                 rtl/ils_mmse_gram.sv
 GRAM_CHECKER := rtl/ils_mmse_gram_checker.sv
 GRAM_TB      := dv/mmse/gram/gram.vlt \
