@@ -25,6 +25,12 @@ comments, begin/end lines, port lists, parameter connections, instance
 outputs, loop headers, reset tests and synthesis-only branches never are.
 cond and tie joined the list with the second draw, which brought in the
 structural top and the accumulator file.
+
+With --module the draw takes the named modules only, each under its unit and
+target, and the quotas and the minimum count per module rather than per unit.
+The minimum rows then alternate between the kinds from one module to the
+next, starting with control, so that a short draw over many modules can
+still keep the table at half control rows.
 """
 
 import argparse
@@ -41,7 +47,9 @@ import tempfile
 # =============================================================================
 
 # The load-store unit runs in the host access bench. The units without a bench
-# of their own run against the short top-level list of the mutant target.
+# of their own run against the short top-level list of the mutant target. The
+# generated schedule table of the inversion is a unit of its own, so that its
+# hundreds of table lines do not crowd the inversion logic out of a draw.
 UNITS = {
     "cmac": ("test-cmac", ["ils_cmac", "ils_cmac_elem", "ils_fma", "ils_fma_lza"]),
     "sfu": ("test-sfu", ["ils_sfu", "ils_sfu_unpack", "ils_sfu_round", "ils_sfu_newton",
@@ -61,15 +69,17 @@ UNITS = {
     "lane": ("test-top-mutant", ["ils_lane"]),
     "vdsp": ("test-top-mutant", ["ils_vdsp"]),
     "mmse_chan": ("test-mmse-chan", ["ils_mmse_chan", "ils_mmse_hbuf"]),
-    "mmse_gram": ("test-mmse-gram", ["ils_mmse_gram"]),
+    "mmse_gram": ("test-mmse-gram", ["ils_mmse_gram", "ils_mmse_gram_convert"]),
     "mmse_inv": ("test-mmse-inv", ["ils_mmse_inv", "ils_mmse_inv_file", "ils_mmse_inv_lane",
                                    "ils_mmse_inv_layer"]),
+    "mmse_inv_table": ("test-mmse-inv", ["ils_mmse_inv_table"]),
     "mmse_weight": ("test-mmse-weight", ["ils_mmse_weight", "ils_mmse_weight_convert",
                                          "ils_mmse_weight_product", "ils_mmse_weight_write"]),
     "mmse_apply": ("test-mmse-apply", ["ils_mmse_apply", "ils_mmse_apply_bank",
                                        "ils_mmse_apply_row", "ils_mmse_apply_issue",
-                                       "ils_mmse_apply_info"]),
+                                       "ils_mmse_apply_info", "ils_mmse_skid"]),
     "mmse_csr": ("test-mmse-csr", ["ils_mmse_csr"]),
+    "mmse_top": ("test-mmse-top", ["ils_mmse"]),
 }
 
 KINDS = ("control", "datapath")
@@ -607,16 +617,23 @@ def allocate(weights, total):
     return counts
 
 
-def quotas(candidates, count, units, minimum, control):
-    """Rows per unit and kind: at least minimum per unit, control rows in total."""
-    sizes = collections.Counter((item.unit, item.kind) for item in candidates)
+def group_of(item, by_module):
+    """The quota group of a candidate, its unit or with --module its module."""
+    return pathlib.Path(item.file).stem if by_module else item.unit
+
+
+def quotas(candidates, count, units, minimum, control, by_module=False):
+    """Rows per group and kind: at least minimum per group, control rows in total."""
+    sizes = collections.Counter((group_of(item, by_module), item.kind) for item in candidates)
     totals = {"control": control, "datapath": count - control}
     result = {(unit, kind): 0 for unit in units for kind in KINDS}
 
-    # each unit's minimum alternates between the kinds it has
-    for unit in units:
+    # each group's minimum alternates between the kinds it has, and with
+    # --module the first kind alternates between the groups as well
+    for position, unit in enumerate(units):
         for step in range(minimum):
-            order = KINDS if step % 2 == 0 else KINDS[::-1]
+            flip = step + (position if by_module else 0)
+            order = KINDS if flip % 2 == 0 else KINDS[::-1]
             kind = next((kind for kind in order if sizes[(unit, kind)] > result[(unit, kind)]),
                         None)
             if kind is None:
@@ -674,6 +691,8 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--unit", action="append", default=[],
                         help="draw from these units only (default every unit)")
+    parser.add_argument("--module", action="append", default=[],
+                        help="draw from these modules only, minimum and quotas per module")
     parser.add_argument("--minimum", type=int, default=1, help="rows per unit at least")
     parser.add_argument("--list", action="store_true",
                         help="print the candidate lines and quotas, write nothing")
@@ -692,14 +711,22 @@ def main():
     unknown = sorted(set(units) - set(UNITS))
     if unknown:
         sys.exit(f"draw_mutants: unknown unit {', '.join(unknown)}")
-    for unit in units:
-        for module in UNITS[unit][1]:
-            path = pathlib.Path("rtl") / f"{module}.sv"
-            if not path.is_file():
-                sys.exit(f"draw_mutants: {path} is missing")
-            digest.update(path.read_bytes())
-            candidates.extend(scan_file(path, unit))
-            candidates.extend(scan_connections(path, unit))
+    owner = {module: unit for unit, (_, modules) in UNITS.items() for module in modules}
+    unknown = sorted(set(args.module) - set(owner))
+    if unknown:
+        sys.exit(f"draw_mutants: no unit holds module {', '.join(unknown)}")
+    if args.module and args.unit:
+        sys.exit("draw_mutants: give --unit or --module, not both")
+    scanned = ([(owner[module], module) for module in args.module] if args.module else
+               [(unit, module) for unit in units for module in UNITS[unit][1]])
+    groups = args.module or units
+    for unit, module in scanned:
+        path = pathlib.Path("rtl") / f"{module}.sv"
+        if not path.is_file():
+            sys.exit(f"draw_mutants: {path} is missing")
+        digest.update(path.read_bytes())
+        candidates.extend(scan_file(path, unit))
+        candidates.extend(scan_connections(path, unit))
 
     table = pathlib.Path(args.table)
     existing = read_table(table)
@@ -713,7 +740,8 @@ def main():
         row["kind"] == "control" for row in existing)
     if not 0 <= control <= args.count:
         sys.exit(f"draw_mutants: {control} control rows needed to keep the table at half")
-    wanted = quotas(candidates, args.count, units, args.minimum, control)
+    by_module = bool(args.module)
+    wanted = quotas(candidates, args.count, groups, args.minimum, control, by_module)
 
     if args.list:
         for item in candidates:
@@ -732,8 +760,9 @@ def main():
     remaining = dict(wanted)
     for key in order:
         item = keys[key]
-        if remaining[(item.unit, item.kind)] > 0:
-            remaining[(item.unit, item.kind)] -= 1
+        group = (group_of(item, by_module), item.kind)
+        if remaining[group] > 0:
+            remaining[group] -= 1
             chosen.append(item)
 
     # operator draw, the first pair of each line in a second permutation
