@@ -5,6 +5,11 @@
 GRAM_BUILD   := $(BUILD)/mmse_gram
 GRAM_SEEDS   ?= 1 2 3
 
+# A planted-fault run may name the seeds to run.
+ifdef MUTANT_TESTS
+GRAM_SEEDS   := $(MUTANT_TESTS)
+endif
+
 GRAM_RTL     := rtl/ils_pkg.sv \
                 rtl/ils_mmse_pkg.sv \
                 rtl/ils_fifo.sv \

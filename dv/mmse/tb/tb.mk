@@ -44,6 +44,11 @@ MMSE_TB_TESTS := \
 
 MMSE_TB_PERF := perf_slot:1 perf_b2b:1 perf_latency:1 accuracy:1
 
+# A planted-fault run may name the tests to run.
+ifdef MUTANT_TESTS
+MMSE_TB_TESTS := $(MUTANT_TESTS)
+endif
+
 # =============================================================================
 # Build and runs
 # =============================================================================
