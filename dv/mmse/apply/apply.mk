@@ -23,6 +23,12 @@ APPLY_VFLAGS  := --binary --timing --assert -Wall \
                  --top-module ils_mmse_apply_tb -o Vils_mmse_apply_tb \
                  --build-jobs 2 -CFLAGS -O1
 
+# A planted fault that ties a port leaves a signal unused, and a lint warning
+# is no kill, so a planted-fault run keeps building past warnings.
+ifdef MUTANT
+APPLY_VFLAGS += -Wno-fatal
+endif
+
 .PHONY: test-mmse-apply lint-mmse-apply
 
 lint-mmse-apply:

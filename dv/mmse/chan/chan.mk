@@ -19,6 +19,12 @@ CHAN_VFLAGS  := --binary --timing --assert -Wall \
                 --top-module ils_mmse_chan_tb -o Vils_mmse_chan_tb \
                 --unroll-count 16 --build-jobs 2 -CFLAGS -O1
 
+# A planted fault that ties a port leaves a signal unused, and a lint warning
+# is no kill, so a planted-fault run keeps building past warnings.
+ifdef MUTANT
+CHAN_VFLAGS += -Wno-fatal
+endif
+
 .PHONY: test-mmse-chan lint-mmse-chan
 
 lint-mmse-chan:

@@ -27,6 +27,12 @@ GRAM_VFLAGS  := --binary --timing --assert -Wall --timescale 1ns/1ps \
                 --top-module tb_gram -o Vtb_gram \
                 --build-jobs 2 -CFLAGS -O1
 
+# A planted fault that ties a port leaves a signal unused, and a lint warning
+# is no kill, so a planted-fault run keeps building past warnings.
+ifdef MUTANT
+GRAM_VFLAGS += -Wno-fatal
+endif
+
 .PHONY: test-mmse-gram lint-mmse-gram
 MMSE_TESTS += test-mmse-gram
 

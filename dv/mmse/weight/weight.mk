@@ -21,6 +21,12 @@ WEIGHT_VFLAGS := --binary --timing --assert -Wall \
                  --top-module tb_mmse_weight -o Vtb_mmse_weight \
                  --build-jobs 2 -CFLAGS -O1
 
+# A planted fault that ties a port leaves a signal unused, and a lint warning
+# is no kill, so a planted-fault run keeps building past warnings.
+ifdef MUTANT
+WEIGHT_VFLAGS += -Wno-fatal
+endif
+
 .PHONY: test-mmse-weight lint-mmse-weight
 
 lint-mmse-weight:
