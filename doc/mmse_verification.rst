@@ -121,18 +121,54 @@ it no edge in simulation.
 3 Planted faults
 ================
 
-Rows m45 to m74 of the planted-fault table are the block's 30 faults, drawn
-once by ``dv/mutants/draw_mutants.py`` across the six units, 15 of them in
-control logic. Each row runs against the unit testbench of its unit, the
-shortest test that reaches it. A planted-fault run skips the lint that some
-unit targets run first, because a lint failure is no kill. ``make mutants``
-runs them with the core's rows.
+Rows m45 to m82 of the planted-fault table are the block's 38 faults, drawn
+by ``dv/mutants/draw_mutants.py`` in two draws. The first (m45 to m74) spans
+the six units and has 15 control rows. The second (m75 to m82) was drawn with
+``--module`` for the modules that had no row: the top level, the channel
+buffer, the sample skid, the apply and weight unit tops and the Gram
+conversion, and four of its rows are control rows. Rows m53 and m74 moved
+unchanged with the conversion from ``ils_mmse_gram`` into
+``ils_mmse_gram_convert``. The inversion lane and layer modules
+(``ils_mmse_inv_lane``, ``ils_mmse_inv_layer``) and the generated schedule
+table have no rows yet, because the inversion unit is being reworked and its
+rows are drawn once that is in.
 
-Of the 30 rows, 29 are killed. Two of them (m46 and m49) stop a pipeline
+The target column names the make target of the shortest test that kills the
+row. A selection may follow it after ``@``, separated by commas, and the
+target then runs only those tests (``MUTANT_TESTS``, with the commas as
+spaces). ``test-mmse-top`` takes ``test:seed`` entries and
+``test-mmse-gram`` takes seeds. The other unit targets run one testbench
+sequence, so their rows name the target alone. A planted-fault run skips the
+lint that some unit targets run first and builds the unit testbenches past
+warnings, because a lint failure is no kill. ``make mutants`` runs the rows
+with the core's rows.
+
+Of the 38 rows, 37 are killed. Two of them (m46 and m49) stop a pipeline
 valid and are caught by the run watchdogs of the weight and Gram
 testbenches. m67 changes the reset value of the ingress row counter, which
 is read only after a descriptor has cleared it, and the eqy proof
 ``dv/mutants/eqy/m67.eqy`` shows the changed unit equivalent at its ports.
+
+The rows of the second draw are listed below with the check that killed each
+one. Times are wall-clock seconds on a shared machine. A unit row's time
+covers the testbench build and the run, and a top-level row's time covers
+the selected test alone on a testbench already built with the fault (each of
+those builds took 458 to 768 s).
+
+.. table:: Rows of the second draw
+
+   === ========================= ======== =============================== ======== ==============================================
+   Row Module                    Kind     Target                          Time (s) Killed by
+   === ========================= ======== =============================== ======== ==============================================
+   m75 ``ils_mmse_skid``         control  ``test-mmse-apply``             134      apply testbench watchdog, output beats missing
+   m76 ``ils_mmse``              control  ``test-mmse-top@random:3``      16       no transfer for 30,000 cycles
+   m77 ``ils_mmse_weight``       control  ``test-mmse-weight``            89       assertion ``a_commit_record``
+   m78 ``ils_mmse``              control  ``test-mmse-top@first_cycle:1`` 6        scoreboard, first output beat differs
+   m79 ``ils_mmse_hbuf``         datapath ``test-mmse-chan``              65       slot read returned wrong data
+   m80 ``ils_mmse_gram_convert`` datapath ``test-mmse-gram@1``            164      first entry differs from the model
+   m81 ``ils_mmse_apply``        datapath ``test-mmse-apply``             115      output beat differs from the reference
+   m82 ``ils_mmse``              datapath ``test-mmse-top@random:4``      4        no transfer for 30,000 cycles
+   === ========================= ======== =============================== ======== ==============================================
 
 4 Not yet run
 =============

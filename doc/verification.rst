@@ -986,9 +986,10 @@ addresses) and datapath lines, and draws the lines with ``shuf`` from a fixed
 random source. A second ``shuf`` pass picks one fault per line from the
 operators that apply to it. Half of all rows in the table are control rows,
 and every unit of a draw has at least the minimum number of rows given to
-the script. The table is committed before any of its rows is run. A later
-draw only adds rows, and a row leaves the table only when it does not build
-or its line is gone.
+the script. A draw given ``--module`` takes the named modules only and
+counts the minimum and the quotas per module. The table is committed before
+any of its rows is run. A later draw only adds rows, and a row leaves the
+table only when it does not build or its line is gone.
 
 The operators are listed below.
 

@@ -289,7 +289,7 @@ those of the requirements.
 | Inversion, worst error of B and of the per-layer values against NumPy float64 (185 sets) | 2.9e-5 and 3.1e-5 | 1e-3 | `test-mmse-inv` |
 | Gram and weight stages, sets back to back | 577 and 1,024 cycles per set | 1,024 | `test-mmse-gram`, `test-mmse-weight` |
 | Outputs, info records and registers against the reference model | bit exact in all 20 tests | bit exact | `test-mmse-top` |
-| Planted faults of the block, rows m45 to m74 | 29 killed, m67 proved equivalent with eqy | every row killed or proved equivalent | `mutants` |
+| Planted faults of the block, rows m45 to m82 | 37 killed, m67 proved equivalent with eqy | every row killed or proved equivalent | `mutants` |
 
 ### Synthesis
 
@@ -342,6 +342,13 @@ or a feature not yet built.
 - Planted faults: the waivers of m02 and m06 rest on argument, because
   their eqy proofs did not close, and they are the two waivers the table
   allows.
+- Planted faults: rows m76, m78, m80 and m82 name a test selection after
+  `@` in their target. `dv/mutants/run_mutants.py` does not yet pass the
+  selection as `MUTANT_TESTS`. It takes the whole field as a make target,
+  finds no such target and reports the rows as skipped, which fails the
+  run. Their kills were measured on copies with the fault, with
+  `make test-mmse-top MUTANT_TESTS=<test:seed>` and
+  `make test-mmse-gram MUTANT_TESTS=1`.
 - Layout and synthesis: each unit run assumes 30 % of the cycle outside
   the unit on every port (70 % on the fetch request to the program memory).
   Paths between units are timed only by `make synth-timing`, before
