@@ -38,6 +38,13 @@ MMSE_STREAM_FAULTS := none:none \
                       valid_in_reset:u_outbound.g_outbound.a_reset_quiet \
                       ready_in_reset:u_inbound.g_inbound.a_reset_quiet
 
+# A planted-fault run may name the register testbench seeds to run. The
+# stream checker runs test the checker alone, so such a run leaves them out.
+ifdef MUTANT_TESTS
+MMSE_CSR_SEEDS     := $(MUTANT_TESTS)
+MMSE_STREAM_FAULTS :=
+endif
+
 # =============================================================================
 # Build
 # =============================================================================
