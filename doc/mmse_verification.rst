@@ -137,9 +137,9 @@ The target column names the make target of the shortest test that kills the
 row. A selection may follow it after ``@``, separated by commas, and the
 target then runs only those tests (``MUTANT_TESTS``, with the commas as
 spaces). ``test-mmse-top`` takes ``test:seed`` entries and
-``test-mmse-gram`` takes seeds. Every Gram row names the seed that fails
-first in simulated time, and of seeds that fail at the same time the lowest
-is named. The other unit targets run one testbench sequence, so
+``test-mmse-gram`` and ``test-mmse-csr`` take seeds. Every Gram and
+register row names the seed that fails first in simulated time, and of seeds
+that fail at the same time the lowest is named. The other unit targets run one testbench sequence, so
 their rows name the target alone. A planted-fault run skips the
 lint that some unit targets run first and builds the unit testbenches past
 warnings, because a lint failure is no kill. ``make mutants`` runs the rows
