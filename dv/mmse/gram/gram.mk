@@ -5,11 +5,17 @@
 GRAM_BUILD   := $(BUILD)/mmse_gram
 GRAM_SEEDS   ?= 1 2 3
 
+# A planted-fault run may name the seeds to run.
+ifdef MUTANT_TESTS
+GRAM_SEEDS   := $(MUTANT_TESTS)
+endif
+
 GRAM_RTL     := rtl/ils_pkg.sv \
                 rtl/ils_mmse_pkg.sv \
                 rtl/ils_fifo.sv \
                 rtl/ils_fma_lza.sv \
                 rtl/ils_fma.sv \
+                rtl/ils_mmse_gram_convert.sv \
                 rtl/ils_mmse_gram.sv
 GRAM_CHECKER := rtl/ils_mmse_gram_checker.sv
 GRAM_TB      := dv/mmse/gram/gram.vlt \
@@ -20,6 +26,12 @@ GRAM_VFLAGS  := --binary --timing --assert -Wall --timescale 1ns/1ps \
                 --x-assign unique --x-initial unique \
                 --top-module tb_gram -o Vtb_gram \
                 --build-jobs 2 -CFLAGS -O1
+
+# A planted fault that ties a port leaves a signal unused, and a lint warning
+# is no kill, so a planted-fault run keeps building past warnings.
+ifdef MUTANT
+GRAM_VFLAGS += -Wno-fatal
+endif
 
 .PHONY: test-mmse-gram lint-mmse-gram
 MMSE_TESTS += test-mmse-gram
