@@ -353,16 +353,6 @@ or a feature not yet built.
 - Planted faults: the waivers of m02 and m06 rest on argument, because
   their eqy proofs did not close, and they are the two waivers the table
   allows.
-- Planted faults: the Gram rows (m45, m49, m53, m74 and m80), the
-  register rows (m59, m63 and m65) and the top-level rows (m76, m78 and
-  m82) name a test selection after `@` in their target.
-  `dv/mutants/run_mutants.py` does not yet pass the selection as
-  `MUTANT_TESTS`. It takes the whole field as a make target, finds no such
-  target and reports the rows as skipped, which fails the run. Their kills
-  were measured on copies with the fault, with
-  `make test-mmse-top MUTANT_TESTS=<test:seed>`,
-  `make test-mmse-gram MUTANT_TESTS=<seed>` and
-  `make test-mmse-csr MUTANT_TESTS=<seed>`.
 - Layout and synthesis: each unit run assumes 30 % of the cycle outside
   the unit on every port (70 % on the fetch request to the program memory).
   Paths between units are timed only by `make synth-timing`, before
