@@ -169,3 +169,45 @@ numbered M1 to M5.
      - low
      - Gram sums are 38 bits plus sign, and the detection sums of the apply unit have the same width.
      - ``test-mmse-gram`` (every coefficient 0x80008000 with K = 1 and K = 16), ``test-mmse-top`` m5_extremes, ``test-mmse-model``
+
+The change of the inversion storage from flops to banked register-file
+macros was reviewed in the same way, from the requirements, the plan and
+the Ilsan-MMSE Architecture, section 3. Its findings are numbered M6 to
+M10. M6 to M8 and M10 were faults of the document, not of the RTL, which
+already held the rules that the review asked for. The document now states
+them.
+
+.. list-table:: Review findings of the inversion storage
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M6
+     - The plan gave no rule for when the A stream may write a receive half. With A offered every cycle and B taken at once, the beats of set n+2 were taken while set n+1 waited complete in the idle half, and would overwrite either set n+1 or the C that set n still updates, with no status bit.
+     - high
+     - ``inv_gram_ready`` is low from the last beat of a set until that set starts, so a full receive half is never written (Ilsan-MMSE Architecture, section 3.2).
+     - ``test-mmse-inv`` back-to-back and held-output phases, every B row compared with the model, and ``a_abuf_write_free`` and ``a_abuf_start_full`` of ``ils_mmse_inv_checker``
+   * - M7
+     - The plan gave no start condition that looked at B. With the weight stage holding its ready low for 2,000 cycles, set n+1 would start 694 cycles after set n and write its row scale into the B half whose rows set n-1 had not yet sent.
+     - high
+     - A set starts only when the B half it will write holds no rows still to be sent (Ilsan-MMSE Architecture, section 3.2).
+     - ``test-mmse-inv`` held-output phase (output held up to 3,000 cycles at a time), ``a_bbuf_start_free`` and ``a_bbuf_write_free``
+   * - M8
+     - The per-layer values and the drop mask were described as combinational in the layer copies, which the next set rewrites from step 483, so a record held by a slow weight stage would carry the next set's values.
+     - medium
+     - The record, with its values and mask, is stored in flops beside its B half after the last step (Ilsan-MMSE Architecture, section 3.2).
+     - ``test-mmse-inv`` held-output phase, record compared on every row, and ``a_out_set_stable``
+   * - M9
+     - The macro inputs are launched at the rising edge, while in the program memory layout the macro clock pins arrived about 200 ps after the driving flops (finding 21). With the 50 ps hold of ``fakeregfile_64x64`` the hold slack on the address, data and enable pins of the 56 macros could be near -200 ps.
+     - medium
+     - Open. The layout of the inversion storage shows whether clock tree synthesis balances the macro clock pins. If it does not, the wrapper launches the macro inputs from falling-edge flops beside each macro, as in finding 21.
+     - ``make pnr`` of the inversion storage, not yet run
+   * - M10
+     - The plan stated that a per-layer word has an imaginary part of +0. A norm step of x = 0x3F800001 in both parts leaves -2^-46 there.
+     - low
+     - The imaginary part of a per-layer word is not defined and is never read (Ilsan-MMSE Architecture, section 3.2).
+     - none needed, no result depends on it

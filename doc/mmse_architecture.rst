@@ -185,8 +185,9 @@ and the B banks in ``ils_mmse_inv_bbuf``. The register
 files are ASAP7 ``fakeregfile_64x64`` macros (64 words of 64 bits, one
 write port and one registered read port) behind ``ils_ram_rf``, which
 places one macro per read port and writes the copies together. A word
-holds one complex binary32 entry, or a per-layer entry with an imaginary
-part of +0.
+holds one complex binary32 entry, or a per-layer entry in its real part.
+The imaginary part of a per-layer entry is whatever its operation gives
+(a norm step can leave a few ulp there) and is never read.
 
 .. table:: Inversion storage
 
@@ -218,7 +219,18 @@ takes the half as its C. No copy is made, and the two halves alternate per
 set. A beat shares the bank's write port with the running set, so
 ``inv_gram_ready`` is low for a cycle in which the next beat's bank is
 written by its lane or by the special-function pipeline. Both are known a
-cycle ahead from the issue pipeline.
+cycle ahead from the issue pipeline. ``inv_gram_ready`` is also low from
+the last beat of a set until that set starts, so a full receive half is
+never written.
+
+A set starts when its receive half is full, no set is running and the B
+half it will write holds no rows still to be sent, that is when the weight
+stage has taken the last row of the set that used the half before. The
+halves of C and of B each alternate per set from half 0 after reset. After
+the last step the set record, with its 16 per-layer values and its drop
+mask, is stored in flops beside its B half, so
+the record offered with every row stays that of the set, however long the
+weight stage holds the rows.
 
 The L and X and the M and N banks fill half of their macros. They are
 macros all the same, because their 32,768 bits as flops behind two 32-way
