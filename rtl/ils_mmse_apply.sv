@@ -263,13 +263,40 @@ module ils_mmse_apply
   // Operands
   // ===========================================================================
 
-  beat_t                  sample_p1;
-  beat_t [ARRAY_ROWS-1:0] weight_p1;
+  // The sample sums are formed once per column for every row. The weight sums
+  // are formed as the tile is read, which takes far fewer adders and flops
+  // than keeping a sum beside every weight of both banks.
+  function automatic logic [OPERAND_SUM_W-1:0] operand_sum(input cq15_t value);
+    return OPERAND_SUM_W'($signed(value.re)) + OPERAND_SUM_W'($signed(value.im));
+  endfunction
+
+  function automatic logic [OPERAND_SUM_W-1:0] operand_difference(input cq15_t value);
+    return OPERAND_SUM_W'($signed(value.im)) - OPERAND_SUM_W'($signed(value.re));
+  endfunction
+
+  apply_sample_t [ TILE_SIZE-1:0]                sample_p0;
+  apply_weight_t [ARRAY_ROWS-1:0][TILE_SIZE-1:0] weight_p0;
+  apply_sample_t [ TILE_SIZE-1:0]                sample_p1;
+  apply_weight_t [ARRAY_ROWS-1:0][TILE_SIZE-1:0] weight_p1;
+
+  always_comb begin
+    for (int c = 0; c < TILE_SIZE; c++) begin
+      sample_p0[c].re          = issue_array_sample_p0[c].re;
+      sample_p0[c].re_plus_im  = operand_sum(issue_array_sample_p0[c]);
+      sample_p0[c].im_minus_re = operand_difference(issue_array_sample_p0[c]);
+    end
+    for (int r = 0; r < ARRAY_ROWS; r++) begin
+      for (int c = 0; c < TILE_SIZE; c++) begin
+        weight_p0[r][c].value      = bank_issue_tile[r][c];
+        weight_p0[r][c].re_plus_im = operand_sum(bank_issue_tile[r][c]);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (tag_p0.pass) begin
-      sample_p1 <= issue_array_sample_p0;
-      weight_p1 <= bank_issue_tile[ARRAY_ROWS-1:0];
+      sample_p1 <= sample_p0;
+      weight_p1 <= weight_p0;
     end
   end
 

@@ -5,7 +5,8 @@
 module ils_mmse_apply_checker
   import ils_mmse_pkg::*;
 #(
-  parameter int unsigned PASS_LATENCY = 7
+  parameter int unsigned PASS_LATENCY = 7,
+  parameter int unsigned ARRAY_ROWS   = TILE_SIZE
 ) (
   input logic clk,
   input logic rst_n,
@@ -46,7 +47,11 @@ module ils_mmse_apply_checker
   input logic out_push,
   input logic out_fifo_ready,
   input logic info_push,
-  input logic info_fifo_ready
+  input logic info_fifo_ready,
+
+  input logic                                          operand_valid,
+  input apply_sample_t [ TILE_SIZE-1:0]                operand_sample,
+  input apply_weight_t [ARRAY_ROWS-1:0][TILE_SIZE-1:0] operand_weight
 );
 
   logic active_loaded;
@@ -98,7 +103,9 @@ module ils_mmse_apply_checker
   // high exactly while a beat has room and the slice was open a cycle before.
   a_slice_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-    running_q |-> s_axis_in_tready == (held_q != 2'd2 && $past(issue_open)))
+    running_q |-> s_axis_in_tready == (held_q != 2'd2 && $past(
+    issue_open
+  )))
   else $error("ils_mmse_apply: sample TREADY low with room or high without");
 
   a_take_held :
@@ -229,6 +236,37 @@ module ils_mmse_apply_checker
   else $error("ils_mmse_apply: input stall with a beat waiting or without weights");
 
   // ===========================================================================
+  // Operand sums
+  // ===========================================================================
+
+  // A sample keeps re, re + im and im - re, so only the difference of its
+  // two sums (twice re) can be checked. A weight keeps both parts.
+  logic operand_sums_exact;
+
+  always_comb begin
+    operand_sums_exact = 1'b1;
+    for (int c = 0; c < TILE_SIZE; c++) begin
+      if (operand_sample[c].re_plus_im - operand_sample[c].im_minus_re
+          != {operand_sample[c].re, 1'b0}) begin
+        operand_sums_exact = 1'b0;
+      end
+    end
+    for (int r = 0; r < ARRAY_ROWS; r++) begin
+      for (int c = 0; c < TILE_SIZE; c++) begin
+        if (operand_weight[r][c].re_plus_im
+            != {operand_weight[r][c].value.re[15], operand_weight[r][c].value.re}
+            + {operand_weight[r][c].value.im[15], operand_weight[r][c].value.im}) begin
+          operand_sums_exact = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_operand_sums :
+  assert property (@(posedge clk) disable iff (!rst_n) operand_valid |-> operand_sums_exact)
+  else $error("ils_mmse_apply: operand sums disagree with their components");
+
+  // ===========================================================================
   // Output beats
   // ===========================================================================
 
@@ -279,7 +317,9 @@ module ils_mmse_apply_checker
 
 endmodule
 
-bind ils_mmse_apply ils_mmse_apply_checker u_apply_checker (
+bind ils_mmse_apply ils_mmse_apply_checker #(
+  .ARRAY_ROWS(ARRAY_ROWS)
+) u_apply_checker (
   .clk                      (clk),
   .rst_n                    (rst_n),
   .weight_apply_we          (weight_apply_we),
@@ -315,5 +355,8 @@ bind ils_mmse_apply ils_mmse_apply_checker u_apply_checker (
   .out_push                 (stage_tag_q[7].emit),
   .out_fifo_ready           (out_fifo_ready),
   .info_push                (issue_info_push),
-  .info_fifo_ready          (info_fifo_ready)
+  .info_fifo_ready          (info_fifo_ready),
+  .operand_valid            (stage_tag_q[1].pass),
+  .operand_sample           (sample_p1),
+  .operand_weight           (weight_p1)
 );

@@ -6,17 +6,17 @@ module ils_mmse_apply_row
   import ils_mmse_pkg::*;
 #(
   parameter  int unsigned SHIFT_LIMIT_W = 7,
-  localparam int unsigned PRODUCT_W     = 32,
+  localparam int unsigned PRODUCT_W     = 33,
   localparam int unsigned CPRODUCT_W    = 33,
   localparam int unsigned QUAD_W        = 35,
   localparam int unsigned ROW_SUM_W     = 37
 ) (
   input logic clk,
 
-  // operands, registered by the issue stage
-  input logic  issue_row_valid_p1,
-  input beat_t issue_row_weight_p1,
-  input beat_t issue_row_sample_p1,
+  // operands with their sums, registered by the issue stage
+  input logic                          issue_row_valid_p1,
+  input apply_weight_t [TILE_SIZE-1:0] issue_row_weight_p1,
+  input apply_sample_t [TILE_SIZE-1:0] issue_row_sample_p1,
 
   // stage enables and controls
   input logic                            issue_row_valid_p2,
@@ -39,18 +39,29 @@ module ils_mmse_apply_row
   // Real products
   // ===========================================================================
 
-  logic signed [PRODUCT_W-1:0] product_rr_p2[TILE_SIZE];
-  logic signed [PRODUCT_W-1:0] product_ii_p2[TILE_SIZE];
-  logic signed [PRODUCT_W-1:0] product_ri_p2[TILE_SIZE];
-  logic signed [PRODUCT_W-1:0] product_ir_p2[TILE_SIZE];
+  // For weight a + jb and sample c + jd the shared product is c(a + b), and
+  // the real and imaginary parts add a(d - c) and subtract b(c + d).
+  logic signed [PRODUCT_W-1:0] product_shared_p2[TILE_SIZE];
+  logic signed [PRODUCT_W-1:0] product_re_p2    [TILE_SIZE];
+  logic signed [PRODUCT_W-1:0] product_im_p2    [TILE_SIZE];
+
+  function automatic logic signed [PRODUCT_W-1:0] product(input logic [15:0] x,
+                                                          input logic [OPERAND_SUM_W-1:0] y);
+    return $signed(x) * $signed(y);
+  endfunction
 
   always_ff @(posedge clk) begin
     if (issue_row_valid_p1) begin
       for (int c = 0; c < TILE_SIZE; c++) begin
-        product_rr_p2[c] <= $signed(issue_row_weight_p1[c].re) * $signed(issue_row_sample_p1[c].re);
-        product_ii_p2[c] <= $signed(issue_row_weight_p1[c].im) * $signed(issue_row_sample_p1[c].im);
-        product_ri_p2[c] <= $signed(issue_row_weight_p1[c].re) * $signed(issue_row_sample_p1[c].im);
-        product_ir_p2[c] <= $signed(issue_row_weight_p1[c].im) * $signed(issue_row_sample_p1[c].re);
+        product_shared_p2[c] <= product(
+          issue_row_sample_p1[c].re, issue_row_weight_p1[c].re_plus_im
+        );
+        product_re_p2[c] <= product(
+          issue_row_weight_p1[c].value.re, issue_row_sample_p1[c].im_minus_re
+        );
+        product_im_p2[c] <= product(
+          issue_row_weight_p1[c].value.im, issue_row_sample_p1[c].re_plus_im
+        );
       end
     end
   end
@@ -59,14 +70,16 @@ module ils_mmse_apply_row
   // Complex products
   // ===========================================================================
 
+  // A real product can reach 2^31 in magnitude, but a complex product part
+  // fits the width, so the wrapping sums below are exact.
   logic signed [CPRODUCT_W-1:0] cproduct_re_p3[TILE_SIZE];
   logic signed [CPRODUCT_W-1:0] cproduct_im_p3[TILE_SIZE];
 
   always_ff @(posedge clk) begin
     if (issue_row_valid_p2) begin
       for (int c = 0; c < TILE_SIZE; c++) begin
-        cproduct_re_p3[c] <= CPRODUCT_W'(product_rr_p2[c]) - CPRODUCT_W'(product_ii_p2[c]);
-        cproduct_im_p3[c] <= CPRODUCT_W'(product_ri_p2[c]) + CPRODUCT_W'(product_ir_p2[c]);
+        cproduct_re_p3[c] <= CPRODUCT_W'(product_shared_p2[c]) - CPRODUCT_W'(product_im_p2[c]);
+        cproduct_im_p3[c] <= CPRODUCT_W'(product_shared_p2[c]) + CPRODUCT_W'(product_re_p2[c]);
       end
     end
   end

@@ -78,6 +78,25 @@ package ils_mmse_pkg;
   typedef cq15_t [TILE_SIZE-1:0] beat_t;
   typedef cf32_t [LAYERS-1:0] frow_t;
 
+  // ===========================================================================
+  // Apply operands
+  // ===========================================================================
+
+  // A complex product takes three real products when the weight carries
+  // re + im and the sample re + im and im - re.
+  localparam int unsigned OPERAND_SUM_W = 17;
+
+  typedef struct packed {
+    logic [OPERAND_SUM_W-1:0] re_plus_im;
+    cq15_t                    value;
+  } apply_weight_t;
+
+  typedef struct packed {
+    logic [OPERAND_SUM_W-1:0] re_plus_im;
+    logic [OPERAND_SUM_W-1:0] im_minus_re;
+    logic [15:0]              re;
+  } apply_sample_t;
+
   typedef enum logic {
     MODE_DETECT  = 1'b0,
     MODE_PRECODE = 1'b1
