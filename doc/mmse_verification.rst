@@ -113,8 +113,10 @@ channel buffer, and ``ils_mmse_gram_checker``, ``ils_mmse_inv_checker``,
 ``ils_mmse_weight_checker``, ``ils_mmse_apply_checker`` and
 ``ils_mmse_csr_checker`` the hand-overs, buffer ownership and invariants of
 their units. The apply checker asserts that the banks swap only after the
-last weight read of a set, and that the sample slice holds at most two beats
-and raises TREADY exactly when it has room and was open a cycle before. The reset checks start at the second clock,
+last weight read of a set, that the sample slice holds at most two beats
+and raises TREADY exactly when it has room and was open a cycle before, and
+that the operand sums of the three-product array agree with the weights and
+samples beside them. The reset checks start at the second clock,
 because a synchronized reset that is low at power-up gives the flops behind
 it no edge in simulation.
 
