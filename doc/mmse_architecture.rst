@@ -283,3 +283,92 @@ After the last step the set record is stored with its B half, with
 ``LAYER_DROPPED`` set when the dropped mask is nonzero. A set that failed
 or has ``DESC_ILLEGAL`` has its rows sent as zeros and its values and mask
 cleared.
+
+4 Apply
+=======
+
+4.1 Array pipeline
+------------------
+
+The apply array takes one tile pass per cycle, which is one sample beat times
+one weight tile of the active bank. Each of its 16 rows (``ils_mmse_apply_row``)
+forms one output sample from the 16 complex products of its weight row. An
+emitting pass writes its output beat into the output FIFO seven cycles after
+it is issued. The registers of a pass are listed below.
+
+.. table:: Apply stages
+
+   ===== ================================ ===================================================
+   Stage Registers                        Contents
+   ===== ================================ ===================================================
+   p1    ``sample_p1``, ``weight_p1``     sample beat and weight tile, each with its sums
+   p2    ``product_*_p2``                 three real products per weight, 16 x 17 bits each
+   p3    ``cproduct_*_p3``                complex products, 33 bits per part
+   p4    ``quad_*_p4``                    sums of four complex products
+   p5    ``row_sum_*_p5``                 row sums of 16 complex products
+   p6    ``acc_*_p6``                     row sums accumulated over the tiles of an RE
+   p7    ``row_out_*_p7``                 shifted, rounded and saturated output sample
+   ===== ================================ ===================================================
+
+4.2 Complex products
+--------------------
+
+A complex product of the weight a + jb and the sample c + jd is formed from
+three real products. The real part is c(a + b) - b(c + d) and the imaginary
+part is c(a + b) + a(d - c). The sample sums c + d and d - c are formed once
+per column as the beat enters p1 and are shared by every row. The weight sum
+a + b is formed as the tile is read from the active bank, in the same cycle
+as the bank read. The banks therefore hold only the 16-bit weights of
+section 2.3, and the weight writes carry no sums.
+
+The product c(a + b) reaches 2^31 when a, b and c are all -32768, so the
+products are 33 bits wide. Each part of a complex product fits 33 bits, so the
+two sums that form it wrap at 33 bits and are still exact. Every product and
+sum is exact, so the outputs are the same bit for bit as with four real
+products per complex product.
+
+Of the two arrangements of the three-product form, the one with one weight
+sum and two sample sums is used, because a sample sum serves all 16 rows and
+a weight sum serves one weight. The weight sum could also be kept in the
+bank beside each weight, either written by the weight stage or formed by the
+apply unit as a weight enters the shadow bank. The costs at 16 rows are
+compared below. The sample sums are the same in every case and are not
+counted.
+
+.. table:: Cost of the weight sum at 16 rows
+
+   ===================================== =========== ====== ==================================
+   Weight sum formed                     Added flops Adders Weight write interface
+   ===================================== =========== ====== ==================================
+   by the weight stage, kept in the bank 34,816      16     272 bits wider, 784 bits a write
+   at the shadow bank write, kept        34,816      16     unchanged
+   at the tile read (used)               4,352       256    unchanged
+   ===================================== =========== ====== ==================================
+
+The two banks hold 2,048 weights, so a kept sum costs 17 flops for each of
+them, while the read needs the sums of only the 256 weights of one tile. The
+bank read had 1,321.8 ps of slack in the four-product netlist, so the 17-bit
+adder fits in its cycle and the latency stays at seven cycles.
+
+4.3 Product form and size
+-------------------------
+
+Both product forms were synthesized with four of the 16 rows by
+``make synth-timing-mmse-apply`` and timed at the slow corner before
+placement against the 2.5 ns clock. The four-product form takes the real
+products ac, bd, ad and bc of 16 x 16 bits in p2 and forms ac - bd and
+ad + bc in p3. The results are listed below.
+
+.. table:: Apply array at four rows by product form
+
+   =================== ======= ======= ========= ================= =====================================
+   Product form        Cells   One row Top level Worst setup slack Worst path
+   =================== ======= ======= ========= ================= =====================================
+   four real products  922,867 124,913 9,274     +388.8 ps         row accumulator, low to high half
+   three real products 845,835 102,691 21,133    +450.7 ps         shift amount to the rounded output
+   =================== ======= ======= ========= ================= =====================================
+
+A row of the three-product form is 22,222 cells smaller, and the operand sums
+and wider operand registers add 11,859 cells at the top level of the unit.
+The banks are 368,180 cells in both forms. The three-product form is smaller
+by 77,032 cells (8.3 %) and meets the clock, so it is the form used.

@@ -116,9 +116,9 @@ their units. The apply checker asserts that the banks swap only after the
 last weight read of a set, that the sample slice holds at most two beats
 and raises TREADY exactly when it has room and was open a cycle before, and
 that the operand sums of the three-product array agree with the weights and
-samples beside them. The reset checks start at the second clock,
-because a synchronized reset that is low at power-up gives the flops behind
-it no edge in simulation.
+samples beside them. The reset checks start at the second clock, because a
+synchronized reset that is low at power-up gives the flops behind it no edge
+in simulation.
 
 3 Planted faults
 ================

@@ -305,7 +305,7 @@ of the cycle assumed outside the unit on every port.
 Every unit meets the clock. The table below gives each unit's cells and
 worst path from its own run, on a machine shared with other jobs. The
 slowest runs were the inversion (1 hour 40 minutes of synthesis, most of it
-in the technology mapping of the entry file) and the apply array (26
+in the technology mapping of the entry file) and the apply array (30
 minutes).
 
 | Unit | Cells | Worst setup slack | Logic levels | Worst path | Make target |
@@ -315,13 +315,18 @@ minutes).
 | Gram | 198,525 | +791.9 ps | 35 | operand register to the product register | `synth-timing-mmse-gram` |
 | Inversion | 1,675,983 | +550.7 ps | 39 | FMA result forwarded into the next FMA's add stage | `synth-timing-mmse-inv` |
 | Weight stage | 378,262 | +627.0 ps | 40 | product operand to the low half of the partial sum | `synth-timing-mmse-weight` |
-| Apply array, four rows | 922,867 | +388.8 ps | 43 | row accumulator, low to high half | `synth-timing-mmse-apply` |
+| Apply array, four rows, three real products per complex product (four products: 922,867 cells, +388.8 ps) | 845,835 | +450.7 ps | 42 | shift amount to the rounded output | `synth-timing-mmse-apply` |
 | Register block | 2,027 | +973.5 ps | 1 | reset input to the AXI4-Lite read-address ready | `synth-timing-mmse-csr` |
 
 The worst paths of the ingress, channel buffer and register block run from
 an input port to an output port, so each has 40 % of the cycle between the
 two 30 % budgets. The worst paths inside these units have +1,369.8 ps,
-+1,399.5 ps and +1,238.2 ps. The units add up to 3,190,840 cells.
++1,399.5 ps and +1,238.2 ps. The units add up to 3,113,808 cells.
+
+The apply array forms each complex product from three real products. Both
+forms were synthesized at four rows, and the three-product form is 77,032
+cells smaller and meets the clock, so it is kept (Ilsan-MMSE Architecture,
+section 4.3).
 
 ## Release
 
