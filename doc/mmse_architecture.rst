@@ -370,5 +370,7 @@ ad + bc in p3. The results are listed below.
 
 A row of the three-product form is 22,222 cells smaller, and the operand sums
 and wider operand registers add 11,859 cells at the top level of the unit.
-The banks are 368,180 cells in both forms. The three-product form is smaller
+The banks are 368,180 cells in both forms, because they are synthesized at
+full size even with four rows. A weight sum kept in the banks would
+therefore add its 34,816 flops to the four-row figure as well. The three-product form is smaller
 by 77,032 cells (8.3 %) and meets the clock, so it is the form used.
