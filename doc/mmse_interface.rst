@@ -512,6 +512,12 @@ Unused bits read as zero.
 set. ``BUSY`` is set from the acceptance of a descriptor until the last info
 record of the sets accepted so far has been sent.
 
+Requests are answered in the order they are accepted, each exactly once. A
+read answers in the cycle after its address is taken. A write answers at
+most two cycles after both its address and its data have been taken, or
+after the response ahead of it has been taken if that is later. A response
+stays offered until the master takes it.
+
 9.2 Enable
 ----------
 

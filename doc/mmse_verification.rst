@@ -333,10 +333,9 @@ Each B handshake retires the oldest write and each R handshake the read, and
 every response is checked against the oldest request open, so every request
 is answered once and in order. The bound adds that every request is
 answered. Once the master is ready, a write is answered within two cycles
-and a read within one. The Interface Specification gives no response time
-for the register port, so the bounds are those of the block as built, in
-which a write waits only for the response ahead of it to leave. A change that
-adds a cycle to either channel fails the proof.
+and a read within one, the response times of the Ilsan-MMSE Interface
+Specification, section 9.1. A change that adds a cycle to either channel
+fails the proof.
 
 Only response codes and fixed data are proved. The values held by the
 registers (``ENABLE``, the sticky errors, ``IRQ_ENABLE`` and the counters)

@@ -9,6 +9,7 @@ module ils_mmse_inv_tb;
 
   localparam int REPORT_LIMIT = 20;
   localparam int WATCHDOG_CYCLES = 50000;
+  localparam int HOLD_SETS = 12;
   localparam int ISOLATED_SETS = 12;
   localparam int STREAM_SETS = 24;
 
@@ -472,6 +473,18 @@ module ils_mmse_inv_tb;
     stall_percent = 0;
   endtask
 
+  // back to back with the output held for up to 3,000 cycles at a time, so
+  // that further sets wait for both B halves and their records
+  task automatic phase_hold();
+    gap_percent   = 0;
+    stall_percent = 2;
+    stall_max     = 3000;
+    for (int n = 0; n < HOLD_SETS && n < cases.size(); n++) send_set((7 * n) % cases.size());
+    drive_idle();
+    wait_drained();
+    stall_percent = 0;
+  endtask
+
   // reset in the middle of a set, then normal sets
   task automatic phase_reset();
     fork
@@ -524,6 +537,7 @@ module ils_mmse_inv_tb;
       phase_isolated();
       phase_stream();
       phase_random();
+      phase_hold();
       phase_reset();
     end
     finish_run();

@@ -398,9 +398,7 @@ or a feature not yet built.
 - MMSE block: the slot proof replaces Gram, the inversion and the weight
   stage by free inputs that keep the hand-over rules, and it cuts the slot
   RAM data, so the data in a slot and the stages' own reads are checked
-  only in simulation. The Interface Specification gives no response time
-  for the register port, so the proof bounds a write at 2 cycles and a
-  read at 1 cycle, the response times of the block as built.
+  only in simulation.
 - MMSE block: an output's error against float64 includes its final rounding
   to Q15, so the 1e-3 accuracy target holds only for outputs well above a
   few hundred LSB. The accuracy test uses symbols and samples of that size.
