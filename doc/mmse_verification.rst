@@ -44,9 +44,10 @@ specification, either the model or one written in the bench.
    ``test-mmse-gram``    Gram                    Integer Gram and conversion in the bench. Every K, illegal K,
                                                  special S2 values, every coefficient 0x80008000 with K = 1
                                                  and K = 16, rounding ties, backpressure
-   ``test-mmse-inv``     Inversion               The model. 275 sets: condition numbers from 1 past pivot
+   ``test-mmse-inv``     Inversion               The model. 287 sets: condition numbers from 1 past pivot
                                                  failure, every K, both modes, S2 = 0, weak and zero layers,
-                                                 illegal descriptors, non-finite inputs, gaps and back to back
+                                                 illegal descriptors, non-finite inputs, gaps, back to back,
+                                                 and B held for up to 3,000 cycles at a time
    ``test-mmse-weight``  Weight stage            Integer reference in the bench. Wide exponent spread, zero
                                                  and subnormal rows, ties, saturation, commit timing
    ``test-mmse-apply``   Apply unit              Integer reference in the bench. Ties, saturation, SHIFT
