@@ -293,7 +293,7 @@ those of the requirements.
 | Worst relative SINR error (47 sets) | 2.55e-5 | 1e-3 | `test-mmse-perf` |
 | Inversion, first A beat to last row of B, idle unit | 877 cycles | 950 cycles | `test-mmse-inv` |
 | Inversion, sets back to back | 694 cycles per set | 1,024 | `test-mmse-inv` |
-| Inversion, worst error of B and of the per-layer values against NumPy float64 (185 sets) | 2.9e-5 and 3.1e-5 | 1e-3 | `test-mmse-inv` |
+| Inversion, worst error of B and of the per-layer values against NumPy float64 (195 sets) | 2.9e-5 and 3.1e-5 | 1e-3 | `test-mmse-inv` |
 | Gram and weight stages, sets back to back | 577 and 1,024 cycles per set | 1,024 | `test-mmse-gram`, `test-mmse-weight` |
 | Outputs, info records and registers against the reference model | bit exact in all 20 tests | bit exact | `test-mmse-top` |
 | Channel buffer slots: one owner at a time, only the owner addresses a slot, every slot taken passed to Gram once and free again after its release | proved, unbounded (1-induction, smtbmc yices), 4 s | proved | `formal-mmse-stream-slot` |
