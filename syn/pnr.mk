@@ -20,6 +20,10 @@ PNR_CHECK  := $(abspath syn/pnr_check.py)
 PNR_UNITS  ?= debug acc lsu dmem bank_arb4 pmem fetch csr issue axi_slave \
               axi_slave4 vrf sfu permute4 fma cmac_elem16 cmac_elem32
 
+# The MMSE detector and precoder, laid out by its own target. Only the units
+# small enough for one run are listed so far.
+PNR_MMSE_UNITS ?= mmse_csr mmse_chan mmse_hbuf
+
 pnr_dir     = $(PNR_BUILD)/$(1)
 pnr_nick    = ils_$(1)
 pnr_reports = $(call pnr_dir,$(1))/reports/asap7/$(call pnr_nick,$(1))/base
@@ -30,7 +34,10 @@ PNR_ENV  := TMPDIR=/tmp TERM=$${TERM:-dumb}
 pnr_flow  = $(MAKE) --no-print-directory -C $(call pnr_dir,$(1)) -f $(FLOW_HOME)/Makefile \
             DESIGN_CONFIG=$(PNR_CONFIG) UNIT=$(1)
 
-.PHONY: pnr pnr-check
+.PHONY: pnr pnr-check pnr-mmse
+
+pnr-mmse:
+	@$(MAKE) --no-print-directory pnr UNIT= PNR_UNITS="$(PNR_MMSE_UNITS)"
 
 # =============================================================================
 # Layout

@@ -72,6 +72,7 @@ make mutants-units  # the rows of the units with their own testbenches
 make synth-timing   # flow synthesis of the large build, timed before placement
 make synth-timing-mmse  # the same for the MMSE block, apply array at four rows
 make pnr            # layout unit by unit (UNIT=<unit> for one)
+make pnr-mmse       # layout of the MMSE units listed so far
 make test-gates     # gate-level run of the small build in Icarus
 ```
 
@@ -337,6 +338,20 @@ The apply array forms each complex product from three real products. Both
 forms were synthesized at four rows, and the three-product form is 77,032
 cells smaller and meets the clock, so it is kept (Ilsan-MMSE Architecture,
 section 4.3).
+
+### Layout
+
+`make pnr-mmse` lays out the MMSE units that fit one run, with the core's
+configuration, SDC and clean rule (30 % of the cycle outside the unit on
+every port). The runs so far are on the RTL before the inversion storage
+and apply array changes, which neither unit below depends on. The larger
+units are not yet laid out.
+
+| Unit | Cells after layout | WC setup | WC hold | BC setup | BC hold | Result | Make target |
+|------|-------|----------|---------|----------|---------|--------|-------------|
+| `ils_mmse_csr` | 2,412 | +764.5 ps | +21.6 ps | +894.0 ps | +23.0 ps | clean | `pnr UNIT=mmse_csr` |
+| `ils_mmse_chan` | 6,115 | +635.4 ps | +19.3 ps | +837.9 ps | +23.8 ps | clean | `pnr UNIT=mmse_chan` |
+| `ils_mmse_hbuf` (eight 64 x 256 macros) | | | | | | clock tree synthesis stopped, hold -119.0 ps on macro write data after 2,666 hold buffers | `pnr UNIT=mmse_hbuf` |
 
 ## Release
 
