@@ -3,20 +3,27 @@
 # =============================================================================
 
 [tasks]
-prove
+bank
+beats
 cover
 
 [options]
-prove: mode prove
+bank: mode prove
+bank: depth 2
+beats: mode prove
+beats: depth 2
 cover: mode cover
 cover: depth 40
 
 [engines]
-prove: abc pdr
+bank: smtbmc yices
+beats: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL --top ils_mmse_apply_formal --blackboxed-module ils_mmse_apply_row ils_mmse_pkg.sv ils_fifo.sv ils_mmse_skid.sv ils_mmse_apply_bank.sv ils_mmse_apply_row.sv ils_mmse_apply_issue.sv ils_mmse_apply_info.sv ils_mmse_apply.sv ils_mmse_apply_formal.sv
+bank: read_slang -D FORMAL --top ils_mmse_apply_formal -G GROUP=1 --blackboxed-module ils_mmse_apply_row -f files.f
+beats: read_slang -D FORMAL --top ils_mmse_apply_formal -G GROUP=2 --blackboxed-module ils_mmse_apply_row -f files.f
+cover: read_slang -D FORMAL --top ils_mmse_apply_formal -G GROUP=3 --blackboxed-module ils_mmse_apply_row -f files.f
 cutpoint -blackbox
 prep -top ils_mmse_apply_formal
 memory_map
@@ -32,3 +39,14 @@ ils_mmse_apply_issue.sv   @RTL@/ils_mmse_apply_issue.sv
 ils_mmse_apply_info.sv    @RTL@/ils_mmse_apply_info.sv
 ils_mmse_apply.sv         @RTL@/ils_mmse_apply.sv
 ils_mmse_apply_formal.sv  @HARNESS@/ils_mmse_apply_formal.sv
+
+[file files.f]
+ils_mmse_pkg.sv
+ils_fifo.sv
+ils_mmse_skid.sv
+ils_mmse_apply_bank.sv
+ils_mmse_apply_row.sv
+ils_mmse_apply_issue.sv
+ils_mmse_apply_info.sv
+ils_mmse_apply.sv
+ils_mmse_apply_formal.sv

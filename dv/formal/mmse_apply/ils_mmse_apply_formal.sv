@@ -32,6 +32,11 @@ module ils_mmse_apply_formal
   input logic m_axis_info_tready
 );
 
+  // property groups: 0 all, 1 banks, 2 beats, 3 covers only
+  localparam bit CHECK_BANKS = GROUP == 0 || GROUP == 1;
+  localparam bit CHECK_BEATS = GROUP == 0 || GROUP == 2;
+  localparam bit CHECK_HELPERS = GROUP != 3;
+
   localparam int unsigned SET_W = 4;
   localparam int unsigned SETS = 2 ** SET_W;
   localparam int unsigned OWED_W = 6;
@@ -374,7 +379,7 @@ module ils_mmse_apply_formal
   // ===========================================================================
 
   always_comb begin
-    if (rst_n && (GROUP == 0 || GROUP == 1)) begin
+    if (rst_n && CHECK_BANKS) begin
       // a committed bank is never written
       a_write_free : assert (!weight_apply_we || !bank_loaded[!bank_active]);
       a_commit_free : assert (!commit_fire || !bank_loaded[!bank_active]);
@@ -402,7 +407,7 @@ module ils_mmse_apply_formal
   assign sets_unsent = out_set_q - info_set_q;
 
   always_comb begin
-    if (rst_n && (GROUP == 0 || GROUP == 2)) begin
+    if (rst_n && CHECK_BEATS) begin
       // output beats follow the input beats that give them
       a_out_owed : assert (!out_fire || owed_q != '0);
       a_owed_max : assert (owed_q <= OWED_W'(OWED_MAX));
@@ -412,7 +417,7 @@ module ils_mmse_apply_formal
       a_out_last : assert (!m_axis_out_tvalid || m_axis_out_tlast == out_last);
 
     end
-    if (rst_n && (GROUP == 0 || GROUP == 3)) begin
+    if (rst_n && CHECK_BEATS) begin
       // a record follows its set's last output beat, in set order
       a_info_after : assert (!m_axis_info_tvalid || sets_unsent != '0);
       a_info_seq : assert (!m_axis_info_tvalid || info_second_q
@@ -423,7 +428,7 @@ module ils_mmse_apply_formal
       a_sets_open : assert (sets_open <= SET_W'(SETS_OPEN_MAX));
       a_sets_unsent : assert (sets_unsent <= sets_open);
     end
-    if (rst_n && (GROUP == 0 || GROUP == 2)) begin
+    if (rst_n && CHECK_BEATS) begin
 
       // offered beats stay until taken
       a_out_hold : assert (!out_hold_q || (m_axis_out_tvalid && m_axis_out_tlast == out_last_q));
@@ -514,14 +519,14 @@ module ils_mmse_apply_formal
 
   for (genvar i = 0; i < SETS; i++) begin : g_param
     always_comb begin
-      if (rst_n) begin
+      if (rst_n && CHECK_HELPERS) begin
         h_param_res : assert (param_q[i].res != '0 && param_q[i].res <= RES_LIMIT_W'(RES_LIMIT));
       end
     end
   end
 
   always_comb begin
-    if (rst_n) begin
+    if (rst_n && CHECK_HELPERS) begin
       // sets known, committed, read and sent
       h_sets_held : assert (sets_held <= SET_W'(2));
       h_sets_ahead : assert (sets_ahead <= SET_W'(3) && sets_held <= sets_ahead);
@@ -559,6 +564,7 @@ module ils_mmse_apply_formal
 
       // the slice holds the oldest beats not yet taken, in order
       h_skid_order : assert (head_valid || !tail_valid);
+      h_skid_ready : assert (!(s_axis_in_tready && tail_valid));
       h_skid_port : assert (packet_position == port_position);
       if (head_valid) begin
         h_head_seq : assert (head_seq == SEQ_W'(read_set_q));
@@ -568,6 +574,276 @@ module ils_mmse_apply_formal
         h_tail_seq : assert (tail_seq == SEQ_W'(tail_position.set));
         h_tail_last : assert (tail_last == position_last(tail_position));
       end
+    end
+  end
+
+  // ===========================================================================
+  // Induction helpers, beats in flight
+  // ===========================================================================
+
+  localparam int unsigned OUT_DEPTH = 12;
+  localparam int unsigned INFO_DEPTH = 2;
+  localparam int unsigned STAGES = 7;
+  localparam int unsigned MARK_W = 18;
+
+  logic      [            4:0] out_count;
+  logic      [            4:0] out_end;
+  logic      [            4:0] out_write;
+  logic      [            4:0] emits_flying;
+  logic      [            4:0] emits_after     [1:STAGES];
+  logic      [            2:0] set_ends_flying;
+  logic      [            2:0] set_ends_after  [1:STAGES];
+  logic      [     OWED_W-1:0] pending;
+  logic      [     MARK_W-1:0] end_mark_q      [SETS];
+  logic      [     MARK_W-1:0] known_mark_q;
+  logic      [     MARK_W-1:0] sent_q;
+  logic      [     MARK_W-1:0] new_mark;
+  logic      [     MARK_W-1:0] emitted;
+  logic      [     MARK_W-1:0] flying;
+  logic      [      SET_W-1:0] records;
+  logic      [      SET_W-1:0] closings;
+
+  // whether output beat number index, counted from reset, ends an open set
+  function automatic logic set_end_at(logic [MARK_W-1:0] index);
+    logic found;
+    found = 1'b0;
+    for (int k = 0; k < SETS; k++) begin
+      if (SET_W'(SET_W'(k) - info_set_q) < sets_open && end_mark_q[k] == index + 1'b1) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  assign emitted = MARK_W'(read_set.mode == MODE_DETECT ? read_count_q >> 2 : read_count_q);
+  assign flying  = sent_q + MARK_W'(out_count) + MARK_W'(emits_flying);
+  assign out_count          = 5'(u_apply.u_out_fifo.count_q);
+  assign out_end            = 5'(u_apply.u_out_fifo.read_ptr_q) + out_count;
+  assign out_write          = out_end >= 5'(OUT_DEPTH) ? out_end - 5'(OUT_DEPTH) : out_end;
+
+  // Output beat count at the end of each set, counted from reset
+  always_comb begin
+    new_mark = known_mark_q + MARK_W'(last_out_beat(commit_fire && commit_new ? commit_param
+                                                                              : packet_param)) + 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      known_mark_q <= '0;
+      sent_q       <= '0;
+      for (int i = 0; i < SETS; i++) begin
+        end_mark_q[i] <= '0;
+      end
+    end else begin
+      if ((commit_fire && commit_new) || (packet_start && packet_new)) begin
+        end_mark_q[known_q] <= new_mark;
+        known_mark_q        <= new_mark;
+      end
+      if (out_fire) begin
+        sent_q <= sent_q + 1'b1;
+      end
+    end
+  end
+  assign records            = SET_W'(u_apply.u_info.u_record_fifo.count_q);
+  assign closings           = SET_W'(u_apply.u_info.u_closing_fifo.count_q);
+
+  always_comb begin
+    emits_flying    = '0;
+    set_ends_flying = '0;
+    for (int s = STAGES; s >= 1; s--) begin
+      emits_after[s]    = emits_flying;
+      set_ends_after[s] = set_ends_flying;
+      emits_flying      = emits_flying + 5'(u_apply.stage_tag_q[s].emit);
+      set_ends_flying   = set_ends_flying + 3'(u_apply.stage_tag_q[s].set_end);
+    end
+  end
+
+  // Output beats that accepted input beats owe but no pass has issued yet
+  always_comb begin
+    pending = '0;
+    if (head_valid) begin
+      if (read_set.mode == MODE_PRECODE) begin
+        pending = OWED_W'(3'd4 - 3'(read_count_q[1:0]));
+      end else if (read_position.beat[1:0] == 2'd3) begin
+        pending = OWED_W'(1);
+      end
+    end
+    if (tail_valid) begin
+      if (param_q[tail_position.set].mode == MODE_PRECODE) begin
+        pending = pending + OWED_W'(4);
+      end else if (tail_position.beat[1:0] == 2'd3) begin
+        pending = pending + OWED_W'(1);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && CHECK_BEATS) begin
+      h_precode_head : assert (read_set.mode == MODE_DETECT || read_count_q[1:0] == '0
+                               || head_valid);
+      h_owed : assert (owed_q == OWED_W'(out_count) + OWED_W'(emits_flying) + pending);
+      h_out_room : assert (out_count + emits_flying <= 5'(OUT_DEPTH));
+      h_out_credit : assert (u_apply.u_issue.out_credit_q
+                             == 4'(OUT_DEPTH - out_count - emits_flying));
+      if (read_set_q != known_q) begin
+        h_emit_count : assert (flying + MARK_W'(last_out_beat(read_set)) + 1'b1 - emitted
+                               == end_mark_q[read_set_q]);
+      end else begin
+        h_emit_all : assert (flying == known_mark_q && read_count_q == '0);
+      end
+      h_out_fifo : assert (out_count <= 5'(OUT_DEPTH) && u_apply.u_out_fifo.read_ptr_q < 4'(OUT_DEPTH)
+                           && u_apply.u_out_fifo.in_ready_q == (out_count != 5'(OUT_DEPTH))
+                           && u_apply.u_out_fifo.out_valid_q == (out_count != '0)
+                           && u_apply.u_out_fifo.write_ptr_q == 4'(out_write));
+      h_out_sets : assert (SET_W'(read_set_q - out_set_q) <= SET_W'(read_set_q - info_set_q));
+      h_pop_count : assert (u_apply.u_info.pop_count_q == sent_q);
+      h_push_count : assert (MARK_W'(u_apply.u_info.push_count_q - u_apply.u_info.pop_count_q)
+                             == MARK_W'(out_count));
+      if (out_set_q != known_q) begin
+        h_sent : assert (sent_q + MARK_W'(last_out_beat(out_set)) + 1'b1 - MARK_W'(out_beat_q)
+                         == end_mark_q[out_set_q]);
+      end else begin
+        h_sent_all : assert (sent_q == known_mark_q && out_beat_q == '0);
+      end
+      h_known_mark : assert (known_mark_q == end_mark_q[SET_W'(known_q-1'b1)]);
+
+      h_records : assert (records == SET_W'(read_set_q - info_set_q)
+                          && records <= SET_W'(INFO_DEPTH));
+      h_info_credit : assert (u_apply.u_issue.info_credit_q == 2'(INFO_DEPTH - records));
+      h_closings : assert (records == closings + SET_W'(u_apply.u_info.closing_valid_q)
+                                      + SET_W'(set_ends_flying));
+      h_closing_wait : assert (!u_apply.u_info.closing_valid_q || !u_apply.u_info.closing_wait_q);
+      h_record_fifo : assert (u_apply.u_info.u_record_fifo.in_ready_q == (records != 2)
+                              && u_apply.u_info.u_record_fifo.out_valid_q == (records != '0)
+                              && u_apply.u_info.u_record_fifo.write_ptr_q
+                                 == 1'(u_apply.u_info.u_record_fifo.read_ptr_q + records[0]));
+      h_closing_fifo : assert (u_apply.u_info.u_closing_fifo.in_ready_q == (closings != 2)
+                               && u_apply.u_info.u_closing_fifo.out_valid_q == (closings != '0)
+                               && u_apply.u_info.u_closing_fifo.write_ptr_q
+                                  == 1'(u_apply.u_info.u_closing_fifo.read_ptr_q + closings[0]));
+      h_info_second : assert (u_apply.u_info.info_second_q == info_second_q);
+      h_info_valid : assert (u_apply.u_info.info_valid_q == m_axis_info_tvalid);
+      if (!m_axis_info_tvalid) begin
+        h_info_first : assert (!info_second_q);
+      end else begin
+        h_info_ready : assert (records != '0 && closings != '0 && out_set_q != info_set_q);
+      end
+      if (u_apply.u_info.closing_valid_q) begin
+        h_closing_mark : assert (u_apply.u_info.closing_q.mark
+                                 == end_mark_q[SET_W'(info_set_q+closings)]);
+      end
+    end
+  end
+
+  // tags in the array pipeline
+  for (genvar s = 1; s <= STAGES; s++) begin : g_stage
+    always_comb begin
+      if (rst_n && CHECK_BEATS) begin
+        h_stage_flags : assert (!u_apply.stage_tag_q[s].wait_drop
+                                && u_apply.stage_tag_q[s].set_end == u_apply.stage_tag_q[s].last
+                                && (!u_apply.stage_tag_q[s].last || u_apply.stage_tag_q[s].emit));
+        if (u_apply.stage_tag_q[s].emit) begin
+          h_stage_last : assert (u_apply.stage_tag_q[s].last
+                                 == set_end_at(sent_q + MARK_W'(out_count) + MARK_W'(emits_after[s])));
+        end
+        if (u_apply.stage_tag_q[s].set_end) begin
+          h_stage_set : assert (end_mark_q[SET_W'(info_set_q + closings
+                                                  + SET_W'(u_apply.u_info.closing_valid_q)
+                                                  + SET_W'(set_ends_after[s]))]
+                                == sent_q + MARK_W'(out_count) + MARK_W'(emits_after[s]) + 1'b1);
+        end
+      end
+    end
+  end
+
+  // output FIFO slots, oldest at the read pointer
+  for (genvar k = 0; k < OUT_DEPTH; k++) begin : g_out_slot
+    logic [3:0] age;
+
+    assign age = 4'(k) >= u_apply.u_out_fifo.read_ptr_q ? 4'(k) - u_apply.u_out_fifo.read_ptr_q
+               : 4'(k + OUT_DEPTH) - u_apply.u_out_fifo.read_ptr_q;
+
+    always_comb begin
+      if (rst_n && CHECK_BEATS && 5'(age) < out_count) begin
+        h_out_slot : assert (u_apply.u_out_fifo.entry_q[k].last == set_end_at(sent_q + MARK_W'(age)));
+      end
+    end
+  end
+
+  // set end counts of consecutive open sets
+  for (genvar k = 0; k < SETS; k++) begin : g_mark
+    localparam int unsigned NEXT = (k + 1) % SETS;
+
+    logic [SET_W-1:0] age;
+
+    assign age = SET_W'(k) - info_set_q;
+
+    always_comb begin
+      if (rst_n && CHECK_BEATS && age + 1'b1 < sets_open) begin
+        h_mark_step : assert (end_mark_q[NEXT] == end_mark_q[k]
+                              + MARK_W'(last_out_beat(param_q[NEXT])) + 1'b1);
+      end
+    end
+  end
+
+  // record and closing FIFO slots
+  for (genvar k = 0; k < INFO_DEPTH; k++) begin : g_info_slot
+    logic             age;
+    logic [SET_W-1:0] set;
+    logic [BEAT_W-1:0] header;
+
+    assign age    = 1'(k - u_apply.u_info.u_record_fifo.read_ptr_q);
+    assign set    = info_set_q + SET_W'(age);
+    assign header = BEAT_W'(u_apply.u_info.u_record_fifo.entry_q[k].header);
+
+    always_comb begin
+      if (rst_n && CHECK_BEATS && SET_W'(age) < records) begin
+        h_record_seq : assert (header[INFO_SEQ_LSB+:SEQ_W] == SEQ_W'(set));
+        h_record_res : assert (header[INFO_RE_LSB+:RE_W] == RE_W'(param_q[set].res));
+      end
+    end
+  end
+
+  for (genvar k = 0; k < INFO_DEPTH; k++) begin : g_closing_slot
+    logic             age;
+    logic [SET_W-1:0] set;
+
+    assign age = 1'(k - u_apply.u_info.u_closing_fifo.read_ptr_q);
+    assign set = info_set_q + SET_W'(age);
+
+    always_comb begin
+      if (rst_n && CHECK_BEATS && SET_W'(age) < closings) begin
+        h_closing_slot : assert (u_apply.u_info.u_closing_fifo.entry_q[k].mark == end_mark_q[set]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Covers
+  // ===========================================================================
+
+  logic precode_handover_q;
+  logic read_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      precode_handover_q <= 1'b0;
+      read_last_q        <= 1'b0;
+    end else begin
+      precode_handover_q <= weight_read && read_last && read_set.mode == MODE_PRECODE && shadow_loaded;
+      read_last_q        <= weight_read && read_last;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      c_precode_swap : cover (bank_active != active_q && precode_handover_q);
+      c_back_to_back : cover (weight_read && read_count_q == '0 && read_last_q);
+      c_mode_change : cover (info_fire && info_second_q && info_set.mode == MODE_DETECT
+                             && param_q[SET_W'(info_set_q-1'b1)].mode == MODE_PRECODE);
+      c_slice_ahead : cover (tail_valid && !active_loaded);
+      c_out_full : cover (out_count == 5'(OUT_DEPTH));
+      c_records_full : cover (records == SET_W'(INFO_DEPTH) && out_hold_q && info_hold_q);
     end
   end
 

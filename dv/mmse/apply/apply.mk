@@ -13,7 +13,8 @@ APPLY_RTL     := rtl/ils_mmse_pkg.sv \
                  rtl/ils_mmse_apply_info.sv \
                  rtl/ils_mmse_skid.sv \
                  rtl/ils_mmse_apply.sv
-APPLY_CHECKER := rtl/ils_mmse_apply_checker.sv
+APPLY_CHECKER := rtl/ils_mmse_apply_checker.sv \
+                 rtl/ils_mmse_apply_flow_checker.sv
 APPLY_TB      := dv/mmse/apply/ils_mmse_apply_tb_pkg.sv \
                  dv/mmse/apply/ils_mmse_apply_tb.sv
 APPLY_VLT     := dv/mmse/apply/lint.vlt
