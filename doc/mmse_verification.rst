@@ -114,7 +114,9 @@ channel buffer, and ``ils_mmse_gram_checker``, ``ils_mmse_inv_checker``,
 ``ils_mmse_csr_checker`` the hand-overs, buffer ownership and invariants of
 their units. The apply checker asserts that the banks swap only after the
 last weight read of a set, and that the sample slice holds at most two beats
-and raises TREADY exactly when it has room and was open a cycle before. The reset checks start at the second clock,
+and raises TREADY exactly when it has room and was open a cycle before.
+``ils_mmse_apply_flow_checker`` holds the concurrent forms of the apply
+proofs of section 4.1. The reset checks start at the second clock,
 because a synchronized reset that is low at power-up gives the flops behind
 it no edge in simulation.
 
@@ -134,11 +136,169 @@ testbenches. m67 changes the reset value of the ingress row counter, which
 is read only after a descriptor has cleared it, and the eqy proof
 ``dv/mutants/eqy/m67.eqy`` shows the changed unit equivalent at its ports.
 
-4 Not yet run
+4 Formal proofs
+===============
+
+4.1 Apply unit
+--------------
+
+The apply proofs run with SymbiYosys on ``ils_mmse_apply`` with one array
+row (``ARRAY_ROWS`` = 1) and are started by ``make formal`` through
+``make formal-mmse-apply``. The harness
+``dv/formal/mmse_apply/ils_mmse_apply_formal.sv`` holds the unit unchanged.
+The array rows are read as black boxes (``--blackboxed-module
+ils_mmse_apply_row``) and cut (``cutpoint -blackbox``), so their outputs are
+free and the proofs do not depend on how a row forms its products. Weights
+and sample data reach only the rows, so the harness ties
+``weight_apply_data`` and ``s_axis_in_tdata`` to zero. The properties read
+control signals, the bank state of the unit and the ``SEQ`` and ``RES``
+fields of the info header. Each property is an immediate assertion over
+harness state and has a concurrent twin in a bound checker, as listed below.
+
+The weight stage and the sample source are free inputs, limited by the
+assumptions below. TREADY of ``m_axis_out`` and of ``m_axis_info`` is free.
+
+.. table:: Apply proof assumptions
+
+   ============== ==========================================================================
+   Assumption     Statement and source
+   ============== ==========================================================================
+   Reset          Reset in the first cycle, and at any later cycle (Ilsan-MMSE Interface
+                  Specification, section 2.3)
+   Weight writes  Only while ``apply_weight_commit_ready`` is high, and none in the cycle of
+                  a commit (Ilsan-MMSE Architecture, section 2.3)
+   Sample beats   An offered beat stays until it is taken (Ilsan-MMSE Interface
+                  Specification, section 2.1)
+   Framing        Well-framed sets of 1 to 3 REs: 4n sample beats in detection and n in
+                  precoding, TLAST on the last beat only, TUSER equal to the set's ``SEQ``,
+                  sets numbered consecutively (Ilsan-MMSE Interface Specification, sections
+                  3.2, 4.3 and 8)
+   ============== ==========================================================================
+
+A set's mode and RE count are fixed by its commit or by the first beat of its
+sample packet, whichever comes first, and the other must agree. Sample beats
+can therefore arrive before their set's commit, and commits before the
+beats. Framing errors (early or missing TLAST, older or newer packets, RES
+out of range) are outside the environment, so the changed beat counts of
+section 8 of the interface specification are not proved. Sets are limited to
+three REs because the issue logic ends a set on one compare of its RE count
+with the set's last RE, which three REs already exercise at the first, a
+middle and the last RE.
+
+The properties are listed below. The twins in ``ils_mmse_apply_checker``
+and ``ils_mmse_apply_flow_checker`` follow the same sets in simulation. The
+flow checker has no environment to limit, so it stops at the first sample
+packet whose TUSER, length or TLAST disagrees with its set, at an RES out
+of range, or when sample packets run further ahead of the commits than a
+well-framed stream can, and starts again at the next reset.
+
+.. table:: Apply proof properties
+
+   ================================ =============================================================== ========================
+   Assertion                        Property                                                        Concurrent twin
+   ================================ =============================================================== ========================
+   ``a_write_free``                 A weight write never reaches a bank that holds a set            ``a_write_shadow``
+   ``a_commit_free``                A commit never reaches a bank that holds a set                  ``a_commit_free``
+   ``a_swap_loaded``                The banks swap only onto a bank that holds a committed set      ``a_swap_loaded``
+   ``a_swap_time``                  The banks swap only in the cycle after the last weight read     ``a_swap_after_read``
+                                    of the active set, or when no set is active
+   ``a_read_committed``             Every weight read belongs to a committed set                    ``a_read_committed``
+   ``a_read_bank``                  Every weight read comes from the bank that its set was          ``a_read_bank``
+                                    committed to
+   ``a_read_loaded``                That bank still holds the set at the read                       ``a_read_bank``
+   ``a_read_tile``                  Tiles are read 0 to 3 in turn, four reads per RE                ``a_read_tile``
+   ``a_out_input``                  Output beat i of a set follows input beat 4i+3 of its packet    ``a_out_input``
+                                    in detection and input beat i/4 in precoding
+   ``a_out_owed``                   No output beat leaves without input beats that owe it           ``a_out_input``
+   ``a_out_index``, ``a_out_last``  TLAST is on exactly the set's last output beat, beat n in       ``a_out_last``
+                                    detection and 4n in precoding
+   ``a_info_after``                 A set's info record follows its last output beat                ``a_info_after``
+   ``a_info_seq``, ``a_info_res``   Records leave in set order, one per set, with the set's         ``a_info_fields``
+                                    ``SEQ`` and ``RES`` = n
+   ``a_info_last``                  TLAST is on the second beat of a record                         ``a_info_pair``
+   ``a_out_hold``, ``a_info_hold``  An offered output or info beat stays, with its TLAST, until     ``a_out_hold``,
+                                    it is taken                                                     ``a_info_hold``
+   ================================ =============================================================== ========================
+
+``a_read_tile`` and ``a_swap_time`` together place the last weight read of
+a precoding set at the fourth tile pass of its last RE, the case of the
+design review finding on the precoding bank swap. Three further assertions
+(``a_owed_max``, ``a_sets_open`` and ``a_sets_unsent``) only bound the
+harness counts and have no twin.
+
+The bank proof closes by k-induction at depth 2. Helper invariants tie the
+harness counts to the unit's state: the sets held between the read and the
+commit counts match the loaded banks, each bank holds its set's mode, RE
+count and ``SEQ``, the issue tile and RE count follow the reads, and the
+sample slice holds the oldest beats not yet taken. The helpers are proved
+with the properties.
+
+The beat proof is bounded at depth 24 from reset. Within that bound the
+cover task reaches two records held by backpressure (step 19) and the
+record of a detection set sent after a precoding set (step 23), so the
+bound spans two complete sets of different modes. A full output FIFO first
+appears at step 24, just past the bound, and the proof says nothing about
+longer runs. An
+induction over the output FIFO, the array pipeline and the record queues
+was tried with helper invariants, and none of yices, bitwuzla and boolector
+decided its induction step within 400 s, so those helpers were not kept.
+
+The cover task reaches, within depth 40, a precoding set handing the banks
+over to a set committed early, two sets back to back with no idle cycle,
+two beats taken into the slice before the next set's weights, a full output
+FIFO, two records waiting behind backpressure on both streams, and the
+record of a detection set that follows a precoding set.
+
+The results are listed below. Run times are wall-clock times of one run of
+``make formal-mmse-apply`` on the shared eight-core machine, which runs the
+three tasks on two cores.
+
+.. table:: Apply proofs
+
+   ============================== ================ ================= ====================== ========
+   Target                         Properties       Engine            Depth                  Time
+   ============================== ================ ================= ====================== ========
+   ``formal-mmse-apply-bank``     Weight banks     smtbmc yices      unbounded              @BANK@
+                                                                     (2-induction)
+   ``formal-mmse-apply-beats``    Beat             smtbmc bitwuzla   bounded, 24 cycles     @BEATS@
+                                  conservation
+   ``formal-mmse-apply-cover``    Covers           smtbmc yices      40 cycles, every       @COVER@
+                                                                     cover reached
+   ============================== ================ ================= ====================== ========
+
+Each proof was shown to fail on a planted fault in a copy of the RTL under
+``build/``, run with ``FORMAL_MMSE_APPLY_RTL`` pointing at the copy. The
+bank proof's base case spans two cycles from reset, too few to reach its
+faults, so the proof ends undecided with its induction step failing on a
+helper, and the target reports a failure. The bounded runs that name the failed
+property ran the bank task as a 20-cycle bounded check on a scratch copy of
+the harness with the helpers removed. The faults and results are listed
+below. A fault that holds commit ready low while a set is active passes
+the bank proof, because it only slows the unit and the proof is a safety
+proof.
+
+.. table:: Apply proof faults
+
+   ====== ========================================================== ==========================================
+   Task   Fault                                                      Result
+   ====== ========================================================== ==========================================
+   bank   A precoding set closes at the first tile pass of its last  Induction fails (``h_issue_tile``), the
+          RE, the fix of the design review finding reverted          bounded run fails ``a_swap_time`` at
+          (``ils_mmse_apply_issue``)                                 step 6
+   bank   Commit ready taken from the current bank state instead of  Induction fails (``h_commit_ready``), the
+          the next (``ils_mmse_apply_bank``)                         bounded run fails ``a_write_free`` at
+                                                                     step 4
+   beats  Every pass emits an output beat, detection included        ``a_out_last`` fails at step 13
+          (``ils_mmse_apply_issue``)
+   beats  A record leaves without waiting for its set's output       ``a_info_after`` fails at step 18
+          beats (``ils_mmse_apply_info``)
+   ====== ========================================================== ==========================================
+
+5 Not yet run
 =============
 
-Code coverage, the formal proofs and a gate-level run of the block are not
-yet in place. The inversion smoke testbench
+Code coverage and a gate-level run of the block are not yet in place, and
+of its units only the apply unit has formal proofs. The inversion smoke testbench
 (``test-mmse-inv-smoke``) runs by hand only, because ``test-mmse-inv`` covers
 the same cases against the model. ``make lint`` checks that the committed
 micro-op table matches its generator.

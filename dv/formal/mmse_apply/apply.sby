@@ -10,14 +10,14 @@ cover
 [options]
 bank: mode prove
 bank: depth 2
-beats: mode prove
-beats: depth 2
+beats: mode bmc
+beats: depth 24
 cover: mode cover
 cover: depth 40
 
 [engines]
 bank: smtbmc yices
-beats: smtbmc yices
+beats: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

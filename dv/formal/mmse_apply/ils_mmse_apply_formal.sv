@@ -7,35 +7,34 @@
 module ils_mmse_apply_formal
   import ils_mmse_pkg::*;
 #(
-  parameter  int unsigned ARRAY_ROWS = 1,
-  parameter  int unsigned RES_LIMIT  = 3,
-  parameter  int unsigned GROUP      = 0,
-  localparam int unsigned RES_LIMIT_W = $clog2(RES_LIMIT + 1),
+  parameter  int unsigned ARRAY_ROWS   = 1,
+  parameter  int unsigned RES_LIMIT    = 3,
+  parameter  int unsigned GROUP        = 1,
+  localparam int unsigned RES_LIMIT_W  = $clog2(RES_LIMIT + 1),
   localparam int unsigned BEAT_COUNT_W = $clog2(4 * RES_LIMIT)
 ) (
   input logic clk,
   input logic rst_n,
 
   // weight stage
-  input logic                   weight_apply_we,
-  input logic                   weight_apply_commit_valid,
-  input mode_e                  commit_mode,
-  input logic [RES_LIMIT_W-1:0] commit_res,
+  input logic                    weight_apply_we,
+  input logic                    weight_apply_commit_valid,
+  input mode_e                   commit_mode,
+  input logic  [RES_LIMIT_W-1:0] commit_res,
 
   // sample source, with the set of a packet that no commit has named yet
-  input logic                   s_axis_in_tvalid,
-  input mode_e                  packet_mode,
-  input logic [RES_LIMIT_W-1:0] packet_res,
+  input logic                    s_axis_in_tvalid,
+  input mode_e                   packet_mode,
+  input logic  [RES_LIMIT_W-1:0] packet_res,
 
   // sinks
   input logic m_axis_out_tready,
   input logic m_axis_info_tready
 );
 
-  // property groups: 0 all, 1 banks, 2 beats, 3 covers only
-  localparam bit CHECK_BANKS = GROUP == 0 || GROUP == 1;
-  localparam bit CHECK_BEATS = GROUP == 0 || GROUP == 2;
-  localparam bit CHECK_HELPERS = GROUP != 3;
+  // property groups: 1 banks, 2 beats, 3 covers only
+  localparam bit CHECK_BANKS = GROUP == 1;
+  localparam bit CHECK_BEATS = GROUP == 2;
 
   localparam int unsigned SET_W = 4;
   localparam int unsigned SETS = 2 ** SET_W;
@@ -56,26 +55,26 @@ module ils_mmse_apply_formal
   // Design
   // ===========================================================================
 
-  logic              apply_weight_commit_ready;
-  weight_set_t       weight_apply_set;
-  logic              s_axis_in_tready;
-  logic              s_axis_in_tlast;
-  logic [ SEQ_W-1:0] s_axis_in_tuser;
-  logic [BEAT_W-1:0] m_axis_out_tdata;
-  logic              m_axis_out_tvalid;
-  logic              m_axis_out_tlast;
-  logic [BEAT_W-1:0] m_axis_info_tdata;
-  logic              m_axis_info_tvalid;
-  logic              m_axis_info_tlast;
-  logic              apply_csr_busy;
-  logic              apply_csr_stall_weight;
-  logic              apply_csr_stall_input;
-  logic              apply_csr_stall_output;
-  logic              apply_csr_re_in;
-  logic              apply_csr_re_out;
-  logic              apply_csr_set_done;
-  status_t           apply_csr_set_status;
-  logic              apply_csr_sample_old;
+  logic                     apply_weight_commit_ready;
+  weight_set_t              weight_apply_set;
+  logic                     s_axis_in_tready;
+  logic                     s_axis_in_tlast;
+  logic        [ SEQ_W-1:0] s_axis_in_tuser;
+  logic        [BEAT_W-1:0] m_axis_out_tdata;
+  logic                     m_axis_out_tvalid;
+  logic                     m_axis_out_tlast;
+  logic        [BEAT_W-1:0] m_axis_info_tdata;
+  logic                     m_axis_info_tvalid;
+  logic                     m_axis_info_tlast;
+  logic                     apply_csr_busy;
+  logic                     apply_csr_stall_weight;
+  logic                     apply_csr_stall_input;
+  logic                     apply_csr_stall_output;
+  logic                     apply_csr_re_in;
+  logic                     apply_csr_re_out;
+  logic                     apply_csr_set_done;
+  status_t                  apply_csr_set_status;
+  logic                     apply_csr_sample_old;
 
   // Weights and samples reach only the array rows, which the proof cuts, so
   // both are tied to zero.
@@ -131,27 +130,27 @@ module ils_mmse_apply_formal
   // Harness state
   // ===========================================================================
 
-  logic                    first_q = 1'b1;
-  set_param_t              param_q       [SETS];
-  logic                    bank_of_q     [SETS];
-  logic       [ SET_W-1:0] known_q;
-  logic       [ SET_W-1:0] commit_set_q;
-  logic       [ SET_W-1:0] packet_set_q;
-  logic       [ SET_W-1:0] read_set_q;
-  logic       [ SET_W-1:0] out_set_q;
-  logic       [ SET_W-1:0] info_set_q;
-  logic [BEAT_COUNT_W-1:0] packet_beat_q;
-  logic [BEAT_COUNT_W-1:0] read_count_q;
-  logic [BEAT_COUNT_W-1:0] out_beat_q;
-  logic                    info_second_q;
-  logic       [OWED_W-1:0] owed_q;
-  logic                    in_hold_q;
-  logic                    out_hold_q;
-  logic                    out_last_q;
-  logic                    info_hold_q;
-  logic                    info_last_q;
-  logic                    active_q;
-  logic                    swap_allowed_q;
+  logic                          first_q = 1'b1;
+  set_param_t                    param_q        [SETS];
+  logic                          bank_of_q      [SETS];
+  logic       [       SET_W-1:0] known_q;
+  logic       [       SET_W-1:0] commit_set_q;
+  logic       [       SET_W-1:0] packet_set_q;
+  logic       [       SET_W-1:0] read_set_q;
+  logic       [       SET_W-1:0] out_set_q;
+  logic       [       SET_W-1:0] info_set_q;
+  logic       [BEAT_COUNT_W-1:0] packet_beat_q;
+  logic       [BEAT_COUNT_W-1:0] read_count_q;
+  logic       [BEAT_COUNT_W-1:0] out_beat_q;
+  logic                          info_second_q;
+  logic       [      OWED_W-1:0] owed_q;
+  logic                          in_hold_q;
+  logic                          out_hold_q;
+  logic                          out_last_q;
+  logic                          info_hold_q;
+  logic                          info_last_q;
+  logic                          active_q;
+  logic                          swap_allowed_q;
 
   always_ff @(posedge clk) begin
     first_q <= 1'b0;
@@ -174,36 +173,36 @@ module ils_mmse_apply_formal
   set_param_t out_set;
   set_param_t info_set;
 
-  assign commit_fire        = weight_apply_commit_valid && apply_weight_commit_ready;
-  assign commit_new         = commit_set_q == known_q;
-  assign packet_new         = packet_set_q == known_q;
-  assign packet_start       = s_axis_in_tvalid && packet_beat_q == '0;
-  assign commit_param.mode  = commit_mode;
-  assign commit_param.res   = commit_res;
-  assign packet_param.mode  = packet_mode;
-  assign packet_param.res   = packet_res;
-  assign packet_set         = packet_new ? packet_param : param_q[packet_set_q];
-  assign read_set           = param_q[read_set_q];
-  assign out_set            = param_q[out_set_q];
-  assign info_set           = param_q[info_set_q];
+  assign commit_fire       = weight_apply_commit_valid && apply_weight_commit_ready;
+  assign commit_new        = commit_set_q == known_q;
+  assign packet_new        = packet_set_q == known_q;
+  assign packet_start      = s_axis_in_tvalid && packet_beat_q == '0;
+  assign commit_param.mode = commit_mode;
+  assign commit_param.res  = commit_res;
+  assign packet_param.mode = packet_mode;
+  assign packet_param.res  = packet_res;
+  assign packet_set        = packet_new ? packet_param : param_q[packet_set_q];
+  assign read_set          = param_q[read_set_q];
+  assign out_set           = param_q[out_set_q];
+  assign info_set          = param_q[info_set_q];
 
   function automatic logic [BEAT_COUNT_W-1:0] last_in_beat(set_param_t set);
     if (set.mode == MODE_DETECT) begin
-      return BEAT_COUNT_W'(4 * set.res - 1);
+      return BEAT_COUNT_W'({set.res, 2'b00}) - 1'b1;
     end
-    return BEAT_COUNT_W'(set.res - 1);
+    return BEAT_COUNT_W'(set.res) - 1'b1;
   endfunction
 
   function automatic logic [BEAT_COUNT_W-1:0] last_out_beat(set_param_t set);
     if (set.mode == MODE_DETECT) begin
-      return BEAT_COUNT_W'(set.res - 1);
+      return BEAT_COUNT_W'(set.res) - 1'b1;
     end
-    return BEAT_COUNT_W'(4 * set.res - 1);
+    return BEAT_COUNT_W'({set.res, 2'b00}) - 1'b1;
   endfunction
 
   // every set reads each of its four tiles once per RE
   function automatic logic [BEAT_COUNT_W-1:0] last_read(set_param_t set);
-    return BEAT_COUNT_W'(4 * set.res - 1);
+    return BEAT_COUNT_W'({set.res, 2'b00}) - 1'b1;
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -244,12 +243,12 @@ module ils_mmse_apply_formal
   // Stream counts
   // ===========================================================================
 
-  logic                    in_fire;
-  logic                    out_fire;
-  logic                    info_fire;
-  logic                    read_last;
-  logic                    out_last;
-  logic       [OWED_W-1:0] owed_add;
+  logic              in_fire;
+  logic              out_fire;
+  logic              info_fire;
+  logic              read_last;
+  logic              out_last;
+  logic [OWED_W-1:0] owed_add;
 
   assign in_fire   = s_axis_in_tvalid && s_axis_in_tready;
   assign out_fire  = m_axis_out_tvalid && m_axis_out_tready;
@@ -400,8 +399,26 @@ module ils_mmse_apply_formal
   // Beat conservation
   // ===========================================================================
 
-  logic [SET_W-1:0] sets_open;
-  logic [SET_W-1:0] sets_unsent;
+  logic [       SET_W-1:0] sets_open;
+  logic [       SET_W-1:0] sets_unsent;
+  logic [BEAT_COUNT_W-1:0] out_inputs;
+  logic [BEAT_COUNT_W-1:0] out_needed;
+
+  // input beats taken so far from the packet of the set being sent, and the
+  // number that the next output beat needs
+  always_comb begin
+    out_inputs = '0;
+    if (out_set_q == packet_set_q) begin
+      out_inputs = packet_beat_q;
+    end else if (SET_W'(packet_set_q - out_set_q) <= sets_open) begin
+      out_inputs = last_in_beat(out_set) + 1'b1;
+    end
+    if (out_set.mode == MODE_DETECT) begin
+      out_needed = {out_beat_q[BEAT_COUNT_W-3:0], 2'b00} + BEAT_COUNT_W'(4);
+    end else begin
+      out_needed = (out_beat_q >> 2) + 1'b1;
+    end
+  end
 
   assign sets_open   = known_q - info_set_q;
   assign sets_unsent = out_set_q - info_set_q;
@@ -409,6 +426,7 @@ module ils_mmse_apply_formal
   always_comb begin
     if (rst_n && CHECK_BEATS) begin
       // output beats follow the input beats that give them
+      a_out_input : assert (!out_fire || (out_set_q != commit_set_q && out_inputs >= out_needed));
       a_out_owed : assert (!out_fire || owed_q != '0);
       a_owed_max : assert (owed_q <= OWED_W'(OWED_MAX));
 
@@ -416,23 +434,22 @@ module ils_mmse_apply_formal
       a_out_index : assert (out_beat_q <= last_out_beat(out_set));
       a_out_last : assert (!m_axis_out_tvalid || m_axis_out_tlast == out_last);
 
-    end
-    if (rst_n && CHECK_BEATS) begin
       // a record follows its set's last output beat, in set order
       a_info_after : assert (!m_axis_info_tvalid || sets_unsent != '0);
-      a_info_seq : assert (!m_axis_info_tvalid || info_second_q
+      a_info_seq :
+      assert (!m_axis_info_tvalid || info_second_q
                            || m_axis_info_tdata[INFO_SEQ_LSB+:SEQ_W] == SEQ_W'(info_set_q));
-      a_info_res : assert (!m_axis_info_tvalid || info_second_q
+      a_info_res :
+      assert (!m_axis_info_tvalid || info_second_q
                            || m_axis_info_tdata[INFO_RE_LSB+:RE_W] == RE_W'(info_set.res));
       a_info_last : assert (!m_axis_info_tvalid || m_axis_info_tlast == info_second_q);
       a_sets_open : assert (sets_open <= SET_W'(SETS_OPEN_MAX));
       a_sets_unsent : assert (sets_unsent <= sets_open);
-    end
-    if (rst_n && CHECK_BEATS) begin
 
       // offered beats stay until taken
       a_out_hold : assert (!out_hold_q || (m_axis_out_tvalid && m_axis_out_tlast == out_last_q));
-      a_info_hold : assert (!info_hold_q || (m_axis_info_tvalid && m_axis_info_tlast == info_last_q));
+      a_info_hold :
+      assert (!info_hold_q || (m_axis_info_tvalid && m_axis_info_tlast == info_last_q));
     end
   end
 
@@ -440,8 +457,8 @@ module ils_mmse_apply_formal
   // Induction helpers
   // ===========================================================================
 
-  // These tie the harness counts to the unit's own state so that the proof
-  // closes by induction. They are proved along with the properties.
+  // These tie the harness counts to the unit's own state so that the bank
+  // proof closes by induction. They are proved along with the properties.
   typedef struct packed {
     logic [SET_W-1:0]        set;
     logic [BEAT_COUNT_W-1:0] beat;
@@ -484,28 +501,28 @@ module ils_mmse_apply_formal
   logic      [ RE_W-2:0] active_re_last;
   logic      [ RE_W-2:0] shadow_re_last;
 
-  assign sets_held          = commit_set_q - read_set_q;
-  assign sets_ahead         = known_q - read_set_q;
-  assign read_position.set  = read_set_q;
-  assign read_position.beat = read_set.mode == MODE_DETECT ? read_count_q : read_count_q >> 2;
-  assign tail_position      = next_position(read_position);
+  assign sets_held            = commit_set_q - read_set_q;
+  assign sets_ahead           = known_q - read_set_q;
+  assign read_position.set    = read_set_q;
+  assign read_position.beat   = read_set.mode == MODE_DETECT ? read_count_q : read_count_q >> 2;
+  assign tail_position        = next_position(read_position);
   assign packet_position.set  = packet_set_q;
   assign packet_position.beat = packet_beat_q;
 
-  assign head_valid     = u_apply.u_in_skid.head_valid_q;
-  assign tail_valid     = u_apply.u_in_skid.tail_valid_q;
-  assign head_seq       = u_apply.u_in_skid.head_q.seq;
-  assign tail_seq       = u_apply.u_in_skid.tail_q.seq;
-  assign head_last      = u_apply.u_in_skid.head_q.last;
-  assign tail_last      = u_apply.u_in_skid.tail_q.last;
-  assign active_loaded  = bank_loaded[bank_active];
-  assign shadow_loaded  = bank_loaded[!bank_active];
-  assign active_mode    = u_apply.u_bank.set_q[bank_active].inv.set.desc.mode;
-  assign shadow_mode    = u_apply.u_bank.set_q[!bank_active].inv.set.desc.mode;
-  assign active_seq     = u_apply.u_bank.set_q[bank_active].inv.set.desc.seq;
-  assign shadow_seq     = u_apply.u_bank.set_q[!bank_active].inv.set.desc.seq;
-  assign active_re_last = u_apply.u_bank.re_last_q[bank_active];
-  assign shadow_re_last = u_apply.u_bank.re_last_q[!bank_active];
+  assign head_valid           = u_apply.u_in_skid.head_valid_q;
+  assign tail_valid           = u_apply.u_in_skid.tail_valid_q;
+  assign head_seq             = u_apply.u_in_skid.head_q.seq;
+  assign tail_seq             = u_apply.u_in_skid.tail_q.seq;
+  assign head_last            = u_apply.u_in_skid.head_q.last;
+  assign tail_last            = u_apply.u_in_skid.tail_q.last;
+  assign active_loaded        = bank_loaded[bank_active];
+  assign shadow_loaded        = bank_loaded[!bank_active];
+  assign active_mode          = u_apply.u_bank.set_q[bank_active].inv.set.desc.mode;
+  assign shadow_mode          = u_apply.u_bank.set_q[!bank_active].inv.set.desc.mode;
+  assign active_seq           = u_apply.u_bank.set_q[bank_active].inv.set.desc.seq;
+  assign shadow_seq           = u_apply.u_bank.set_q[!bank_active].inv.set.desc.seq;
+  assign active_re_last       = u_apply.u_bank.re_last_q[bank_active];
+  assign shadow_re_last       = u_apply.u_bank.re_last_q[!bank_active];
 
   always_comb begin
     port_position = read_position;
@@ -519,23 +536,23 @@ module ils_mmse_apply_formal
 
   for (genvar i = 0; i < SETS; i++) begin : g_param
     always_comb begin
-      if (rst_n && CHECK_HELPERS) begin
+      if (rst_n && CHECK_BANKS) begin
         h_param_res : assert (param_q[i].res != '0 && param_q[i].res <= RES_LIMIT_W'(RES_LIMIT));
       end
     end
   end
 
   always_comb begin
-    if (rst_n && CHECK_HELPERS) begin
+    if (rst_n && CHECK_BANKS) begin
       // sets known, committed, read and sent
       h_sets_held : assert (sets_held <= SET_W'(2));
       h_sets_ahead : assert (sets_ahead <= SET_W'(3) && sets_held <= sets_ahead);
       h_packet_known : assert (SET_W'(packet_set_q - read_set_q) <= sets_ahead);
       h_packet_started : assert (packet_beat_q == '0 || packet_set_q != known_q);
-      h_known_by : assert (known_q == commit_set_q || known_q == packet_set_q
+      h_known_by :
+      assert (known_q == commit_set_q || known_q == packet_set_q
                            || known_q == SET_W'(packet_set_q + 1'b1));
-      h_packet_beat : assert (packet_set_q == known_q
-                              || packet_beat_q <= last_in_beat(packet_set));
+      h_packet_beat : assert (packet_set_q == known_q || packet_beat_q <= last_in_beat(packet_set));
       h_read_count : assert (read_count_q <= last_read(read_set));
       h_read_idle : assert (sets_held != '0 || read_count_q == '0);
 
@@ -553,8 +570,8 @@ module ils_mmse_apply_formal
         h_shadow_bank : assert (!bank_active == bank_of_q[SET_W'(read_set_q+1'b1)]);
         h_shadow_mode : assert (shadow_mode == param_q[SET_W'(read_set_q+1'b1)].mode);
         h_shadow_seq : assert (shadow_seq == SEQ_W'(SET_W'(read_set_q + 1'b1)));
-        h_shadow_re_last : assert (shadow_re_last
-                                   == (RE_W - 1)'(param_q[SET_W'(read_set_q+1'b1)].res - 1'b1));
+        h_shadow_re_last :
+        assert (shadow_re_last == (RE_W - 1)'(param_q[SET_W'(read_set_q+1'b1)].res - 1'b1));
       end
 
       // issue progress follows the reads of the set
@@ -578,247 +595,6 @@ module ils_mmse_apply_formal
   end
 
   // ===========================================================================
-  // Induction helpers, beats in flight
-  // ===========================================================================
-
-  localparam int unsigned OUT_DEPTH = 12;
-  localparam int unsigned INFO_DEPTH = 2;
-  localparam int unsigned STAGES = 7;
-  localparam int unsigned MARK_W = 18;
-
-  logic      [            4:0] out_count;
-  logic      [            4:0] out_end;
-  logic      [            4:0] out_write;
-  logic      [            4:0] emits_flying;
-  logic      [            4:0] emits_after     [1:STAGES];
-  logic      [            2:0] set_ends_flying;
-  logic      [            2:0] set_ends_after  [1:STAGES];
-  logic      [     OWED_W-1:0] pending;
-  logic      [     MARK_W-1:0] end_mark_q      [SETS];
-  logic      [     MARK_W-1:0] known_mark_q;
-  logic      [     MARK_W-1:0] sent_q;
-  logic      [     MARK_W-1:0] new_mark;
-  logic      [     MARK_W-1:0] emitted;
-  logic      [     MARK_W-1:0] flying;
-  logic      [      SET_W-1:0] records;
-  logic      [      SET_W-1:0] closings;
-
-  // whether output beat number index, counted from reset, ends an open set
-  function automatic logic set_end_at(logic [MARK_W-1:0] index);
-    logic found;
-    found = 1'b0;
-    for (int k = 0; k < SETS; k++) begin
-      if (SET_W'(SET_W'(k) - info_set_q) < sets_open && end_mark_q[k] == index + 1'b1) begin
-        found = 1'b1;
-      end
-    end
-    return found;
-  endfunction
-
-  assign emitted = MARK_W'(read_set.mode == MODE_DETECT ? read_count_q >> 2 : read_count_q);
-  assign flying  = sent_q + MARK_W'(out_count) + MARK_W'(emits_flying);
-  assign out_count          = 5'(u_apply.u_out_fifo.count_q);
-  assign out_end            = 5'(u_apply.u_out_fifo.read_ptr_q) + out_count;
-  assign out_write          = out_end >= 5'(OUT_DEPTH) ? out_end - 5'(OUT_DEPTH) : out_end;
-
-  // Output beat count at the end of each set, counted from reset
-  always_comb begin
-    new_mark = known_mark_q + MARK_W'(last_out_beat(commit_fire && commit_new ? commit_param
-                                                                              : packet_param)) + 1'b1;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      known_mark_q <= '0;
-      sent_q       <= '0;
-      for (int i = 0; i < SETS; i++) begin
-        end_mark_q[i] <= '0;
-      end
-    end else begin
-      if ((commit_fire && commit_new) || (packet_start && packet_new)) begin
-        end_mark_q[known_q] <= new_mark;
-        known_mark_q        <= new_mark;
-      end
-      if (out_fire) begin
-        sent_q <= sent_q + 1'b1;
-      end
-    end
-  end
-  assign records            = SET_W'(u_apply.u_info.u_record_fifo.count_q);
-  assign closings           = SET_W'(u_apply.u_info.u_closing_fifo.count_q);
-
-  always_comb begin
-    emits_flying    = '0;
-    set_ends_flying = '0;
-    for (int s = STAGES; s >= 1; s--) begin
-      emits_after[s]    = emits_flying;
-      set_ends_after[s] = set_ends_flying;
-      emits_flying      = emits_flying + 5'(u_apply.stage_tag_q[s].emit);
-      set_ends_flying   = set_ends_flying + 3'(u_apply.stage_tag_q[s].set_end);
-    end
-  end
-
-  // Output beats that accepted input beats owe but no pass has issued yet
-  always_comb begin
-    pending = '0;
-    if (head_valid) begin
-      if (read_set.mode == MODE_PRECODE) begin
-        pending = OWED_W'(3'd4 - 3'(read_count_q[1:0]));
-      end else if (read_position.beat[1:0] == 2'd3) begin
-        pending = OWED_W'(1);
-      end
-    end
-    if (tail_valid) begin
-      if (param_q[tail_position.set].mode == MODE_PRECODE) begin
-        pending = pending + OWED_W'(4);
-      end else if (tail_position.beat[1:0] == 2'd3) begin
-        pending = pending + OWED_W'(1);
-      end
-    end
-  end
-
-  always_comb begin
-    if (rst_n && CHECK_BEATS) begin
-      h_precode_head : assert (read_set.mode == MODE_DETECT || read_count_q[1:0] == '0
-                               || head_valid);
-      h_owed : assert (owed_q == OWED_W'(out_count) + OWED_W'(emits_flying) + pending);
-      h_out_room : assert (out_count + emits_flying <= 5'(OUT_DEPTH));
-      h_out_credit : assert (u_apply.u_issue.out_credit_q
-                             == 4'(OUT_DEPTH - out_count - emits_flying));
-      if (read_set_q != known_q) begin
-        h_emit_count : assert (flying + MARK_W'(last_out_beat(read_set)) + 1'b1 - emitted
-                               == end_mark_q[read_set_q]);
-      end else begin
-        h_emit_all : assert (flying == known_mark_q && read_count_q == '0);
-      end
-      h_out_fifo : assert (out_count <= 5'(OUT_DEPTH) && u_apply.u_out_fifo.read_ptr_q < 4'(OUT_DEPTH)
-                           && u_apply.u_out_fifo.in_ready_q == (out_count != 5'(OUT_DEPTH))
-                           && u_apply.u_out_fifo.out_valid_q == (out_count != '0)
-                           && u_apply.u_out_fifo.write_ptr_q == 4'(out_write));
-      h_out_sets : assert (SET_W'(read_set_q - out_set_q) <= SET_W'(read_set_q - info_set_q));
-      h_pop_count : assert (u_apply.u_info.pop_count_q == sent_q);
-      h_push_count : assert (MARK_W'(u_apply.u_info.push_count_q - u_apply.u_info.pop_count_q)
-                             == MARK_W'(out_count));
-      if (out_set_q != known_q) begin
-        h_sent : assert (sent_q + MARK_W'(last_out_beat(out_set)) + 1'b1 - MARK_W'(out_beat_q)
-                         == end_mark_q[out_set_q]);
-      end else begin
-        h_sent_all : assert (sent_q == known_mark_q && out_beat_q == '0);
-      end
-      h_known_mark : assert (known_mark_q == end_mark_q[SET_W'(known_q-1'b1)]);
-
-      h_records : assert (records == SET_W'(read_set_q - info_set_q)
-                          && records <= SET_W'(INFO_DEPTH));
-      h_info_credit : assert (u_apply.u_issue.info_credit_q == 2'(INFO_DEPTH - records));
-      h_closings : assert (records == closings + SET_W'(u_apply.u_info.closing_valid_q)
-                                      + SET_W'(set_ends_flying));
-      h_closing_wait : assert (!u_apply.u_info.closing_valid_q || !u_apply.u_info.closing_wait_q);
-      h_record_fifo : assert (u_apply.u_info.u_record_fifo.in_ready_q == (records != 2)
-                              && u_apply.u_info.u_record_fifo.out_valid_q == (records != '0)
-                              && u_apply.u_info.u_record_fifo.write_ptr_q
-                                 == 1'(u_apply.u_info.u_record_fifo.read_ptr_q + records[0]));
-      h_closing_fifo : assert (u_apply.u_info.u_closing_fifo.in_ready_q == (closings != 2)
-                               && u_apply.u_info.u_closing_fifo.out_valid_q == (closings != '0)
-                               && u_apply.u_info.u_closing_fifo.write_ptr_q
-                                  == 1'(u_apply.u_info.u_closing_fifo.read_ptr_q + closings[0]));
-      h_info_second : assert (u_apply.u_info.info_second_q == info_second_q);
-      h_info_valid : assert (u_apply.u_info.info_valid_q == m_axis_info_tvalid);
-      if (!m_axis_info_tvalid) begin
-        h_info_first : assert (!info_second_q);
-      end else begin
-        h_info_ready : assert (records != '0 && closings != '0 && out_set_q != info_set_q);
-      end
-      if (u_apply.u_info.closing_valid_q) begin
-        h_closing_mark : assert (u_apply.u_info.closing_q.mark
-                                 == end_mark_q[SET_W'(info_set_q+closings)]);
-      end
-    end
-  end
-
-  // tags in the array pipeline
-  for (genvar s = 1; s <= STAGES; s++) begin : g_stage
-    always_comb begin
-      if (rst_n && CHECK_BEATS) begin
-        h_stage_flags : assert (!u_apply.stage_tag_q[s].wait_drop
-                                && u_apply.stage_tag_q[s].set_end == u_apply.stage_tag_q[s].last
-                                && (!u_apply.stage_tag_q[s].last || u_apply.stage_tag_q[s].emit));
-        if (u_apply.stage_tag_q[s].emit) begin
-          h_stage_last : assert (u_apply.stage_tag_q[s].last
-                                 == set_end_at(sent_q + MARK_W'(out_count) + MARK_W'(emits_after[s])));
-        end
-        if (u_apply.stage_tag_q[s].set_end) begin
-          h_stage_set : assert (end_mark_q[SET_W'(info_set_q + closings
-                                                  + SET_W'(u_apply.u_info.closing_valid_q)
-                                                  + SET_W'(set_ends_after[s]))]
-                                == sent_q + MARK_W'(out_count) + MARK_W'(emits_after[s]) + 1'b1);
-        end
-      end
-    end
-  end
-
-  // output FIFO slots, oldest at the read pointer
-  for (genvar k = 0; k < OUT_DEPTH; k++) begin : g_out_slot
-    logic [3:0] age;
-
-    assign age = 4'(k) >= u_apply.u_out_fifo.read_ptr_q ? 4'(k) - u_apply.u_out_fifo.read_ptr_q
-               : 4'(k + OUT_DEPTH) - u_apply.u_out_fifo.read_ptr_q;
-
-    always_comb begin
-      if (rst_n && CHECK_BEATS && 5'(age) < out_count) begin
-        h_out_slot : assert (u_apply.u_out_fifo.entry_q[k].last == set_end_at(sent_q + MARK_W'(age)));
-      end
-    end
-  end
-
-  // set end counts of consecutive open sets
-  for (genvar k = 0; k < SETS; k++) begin : g_mark
-    localparam int unsigned NEXT = (k + 1) % SETS;
-
-    logic [SET_W-1:0] age;
-
-    assign age = SET_W'(k) - info_set_q;
-
-    always_comb begin
-      if (rst_n && CHECK_BEATS && age + 1'b1 < sets_open) begin
-        h_mark_step : assert (end_mark_q[NEXT] == end_mark_q[k]
-                              + MARK_W'(last_out_beat(param_q[NEXT])) + 1'b1);
-      end
-    end
-  end
-
-  // record and closing FIFO slots
-  for (genvar k = 0; k < INFO_DEPTH; k++) begin : g_info_slot
-    logic             age;
-    logic [SET_W-1:0] set;
-    logic [BEAT_W-1:0] header;
-
-    assign age    = 1'(k - u_apply.u_info.u_record_fifo.read_ptr_q);
-    assign set    = info_set_q + SET_W'(age);
-    assign header = BEAT_W'(u_apply.u_info.u_record_fifo.entry_q[k].header);
-
-    always_comb begin
-      if (rst_n && CHECK_BEATS && SET_W'(age) < records) begin
-        h_record_seq : assert (header[INFO_SEQ_LSB+:SEQ_W] == SEQ_W'(set));
-        h_record_res : assert (header[INFO_RE_LSB+:RE_W] == RE_W'(param_q[set].res));
-      end
-    end
-  end
-
-  for (genvar k = 0; k < INFO_DEPTH; k++) begin : g_closing_slot
-    logic             age;
-    logic [SET_W-1:0] set;
-
-    assign age = 1'(k - u_apply.u_info.u_closing_fifo.read_ptr_q);
-    assign set = info_set_q + SET_W'(age);
-
-    always_comb begin
-      if (rst_n && CHECK_BEATS && SET_W'(age) < closings) begin
-        h_closing_slot : assert (u_apply.u_info.u_closing_fifo.entry_q[k].mark == end_mark_q[set]);
-      end
-    end
-  end
-
-  // ===========================================================================
   // Covers
   // ===========================================================================
 
@@ -831,19 +607,26 @@ module ils_mmse_apply_formal
       read_last_q        <= 1'b0;
     end else begin
       precode_handover_q <= weight_read && read_last && read_set.mode == MODE_PRECODE && shadow_loaded;
-      read_last_q        <= weight_read && read_last;
+      read_last_q <= weight_read && read_last;
     end
   end
+
+  logic [4:0] out_count;
+  logic [1:0] records;
+
+  assign out_count = 5'(u_apply.u_out_fifo.count_q);
+  assign records   = 2'(u_apply.u_info.u_record_fifo.count_q);
 
   always_comb begin
     if (rst_n) begin
       c_precode_swap : cover (bank_active != active_q && precode_handover_q);
       c_back_to_back : cover (weight_read && read_count_q == '0 && read_last_q);
-      c_mode_change : cover (info_fire && info_second_q && info_set.mode == MODE_DETECT
+      c_mode_change :
+      cover (info_fire && info_second_q && info_set.mode == MODE_DETECT
                              && param_q[SET_W'(info_set_q-1'b1)].mode == MODE_PRECODE);
       c_slice_ahead : cover (tail_valid && !active_loaded);
-      c_out_full : cover (out_count == 5'(OUT_DEPTH));
-      c_records_full : cover (records == SET_W'(INFO_DEPTH) && out_hold_q && info_hold_q);
+      c_out_full : cover (out_count == 5'd12);
+      c_records_full : cover (records == 2'd2 && out_hold_q && info_hold_q);
     end
   end
 

@@ -66,7 +66,7 @@ make lint           # Verilator -Wall and slang on the large, small and two-lane
 make elab           # Yosys elaboration with latch, loop and driver checks
 make test           # unit and top-level tests (COVERAGE=1 adds coverage collection)
 make coverage       # merged line, branch and test-plan coverage of rtl/
-make formal         # SymbiYosys proofs on the two-lane build
+make formal         # SymbiYosys proofs on the two-lane build and the MMSE apply unit
 make mutants        # the whole planted-fault table
 make mutants-units  # the rows of the units with their own testbenches
 make synth-timing   # flow synthesis of the large build, timed before placement
@@ -290,6 +290,9 @@ those of the requirements.
 | Gram and weight stages, sets back to back | 577 and 1,024 cycles per set | 1,024 | `test-mmse-gram`, `test-mmse-weight` |
 | Outputs, info records and registers against the reference model | bit exact in all 20 tests | bit exact | `test-mmse-top` |
 | Planted faults of the block, rows m45 to m74 | 29 killed, m67 proved equivalent with eqy | every row killed or proved equivalent | `mutants` |
+| Apply banks: writes and commits only into a free bank, swaps only onto a committed bank after the last weight read of the set, every read from its own set's bank | proved, unbounded (2-induction, smtbmc yices), one array row, well-framed sets of 1 to 3 REs | proved | `formal-mmse-apply-bank` |
+| Apply beats: four input beats per output beat in detection, one per four in precoding, TLAST on each set's last beat, each record after its set's last beat and in set order, free TREADY | bounded, 24 cycles from reset (smtbmc bitwuzla), same configuration | proved | `formal-mmse-apply-beats` |
+| Apply proof covers: precoding bank hand-over, sets back to back, full output FIFO, records held by backpressure | every cover reached within 40 cycles | reached | `formal-mmse-apply-cover` |
 
 ### Synthesis
 
@@ -332,7 +335,8 @@ known data corruption or a hang.
 
 The MMSE detector and precoder is not released. Every unit is in RTL and
 the block runs end to end at the top level in both modes, but its layout,
-code coverage, formal proofs and gate-level run are not yet done.
+code coverage and gate-level run are not yet done, and only its apply unit
+has formal proofs.
 
 ## Known issues
 
@@ -358,10 +362,19 @@ or a feature not yet built.
   (`formal-axi-arb_grant`).
 - Area: one lane is about 219,000 cells after synthesis, 138,000 of them in
   the 24 FMAs of its two complex MAC slots.
-- MMSE block: no layout, code coverage, formal proof or gate-level run yet.
+- MMSE block: no layout, code coverage or gate-level run yet, and only the
+  apply unit has formal proofs.
   Synthesis and timing figures come from each unit synthesized alone. The
   whole-block run (`make synth-timing-mmse`), which also times the paths
   between units, has not finished in a session.
+- Formal, apply unit: the beat conservation proof is bounded at 24 cycles
+  from reset, which spans two complete sets. An induction over the output
+  FIFO, the array pipeline and the record queues was not decided by yices,
+  bitwuzla or boolector within 400 s. Both apply proofs assume well-framed
+  sample packets, so the beat counts under early or missing TLAST and older
+  or newer packets are checked only by simulation. They are safety proofs:
+  a commit ready held low while a set is active, which only slows the unit,
+  passes them.
 - CI time with the MMSE block was measured only on a machine shared with a
   synthesis run and equivalence proofs: `make -j8 lint elab` took 458 s and
   `make test COVERAGE=1` 2,118 s there. The elaboration of the MMSE block
