@@ -258,11 +258,11 @@ three tasks on two cores.
    ============================== ================ ================= ====================== ========
    Target                         Properties       Engine            Depth                  Time
    ============================== ================ ================= ====================== ========
-   ``formal-mmse-apply-bank``     Weight banks     smtbmc yices      unbounded              @BANK@
+   ``formal-mmse-apply-bank``     Weight banks     smtbmc yices      unbounded              17 s
                                                                      (2-induction)
-   ``formal-mmse-apply-beats``    Beat             smtbmc bitwuzla   bounded, 24 cycles     @BEATS@
+   ``formal-mmse-apply-beats``    Beat             smtbmc bitwuzla   bounded, 24 cycles     103 s
                                   conservation
-   ``formal-mmse-apply-cover``    Covers           smtbmc yices      40 cycles, every       @COVER@
+   ``formal-mmse-apply-cover``    Covers           smtbmc yices      40 cycles, every       27 s
                                                                      cover reached
    ============================== ================ ================= ====================== ========
 

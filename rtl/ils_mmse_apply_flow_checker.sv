@@ -6,6 +6,7 @@
 // reset, at the first sample packet whose TUSER, length or TLAST disagrees
 // with its set, at an RES out of range, and where sample packets run further
 // ahead of the commits than a well-framed stream can.
+
 // Reset is sampled as data by the properties
 /* verilator lint_off SYNCASYNCNET */
 module ils_mmse_apply_flow_checker
