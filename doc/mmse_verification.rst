@@ -221,8 +221,8 @@ well-framed stream can, and starts again at the next reset.
    ================================ =============================================================== ========================
 
 ``a_read_tile`` and ``a_swap_time`` together place the last weight read of
-a precoding set at the fourth tile pass of its last RE, the case of the
-design review finding on the precoding bank swap. Three further assertions
+a precoding set at the fourth tile pass of its last RE, the case of
+finding M1 of the Ilsan-VDSP Design Review, section 2. Three further assertions
 (``a_owed_max``, ``a_sets_open`` and ``a_sets_unsent``) only bound the
 harness counts and have no twin.
 
@@ -283,7 +283,7 @@ proof.
    Task   Fault                                                      Result
    ====== ========================================================== ==========================================
    bank   A precoding set closes at the first tile pass of its last  Induction fails (``h_issue_tile``), the
-          RE, the fix of the design review finding reverted          bounded run fails ``a_swap_time`` at
+          RE, finding M1 brought back                                bounded run fails ``a_swap_time`` at
           (``ils_mmse_apply_issue``)                                 step 6
    bank   Commit ready taken from the current bank state instead of  Induction fails (``h_commit_ready``), the
           the next (``ils_mmse_apply_bank``)                         bounded run fails ``a_write_free`` at
