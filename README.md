@@ -372,9 +372,12 @@ or a feature not yet built.
   FIFO, the array pipeline and the record queues was not decided by yices,
   bitwuzla or boolector within 400 s. Both apply proofs assume well-framed
   sample packets, so the beat counts under early or missing TLAST and older
-  or newer packets are checked only by simulation. They are safety proofs:
+  or newer packets are checked only by simulation, where the bank read and
+  beat accounting of `ils_mmse_apply_flow_checker` also stops at the first
+  framing error until the next reset. The proofs use one array row and
+  sets of 1 to 3 REs. They are safety proofs:
   a commit ready held low while a set is active, which only slows the unit,
-  passes them.
+  passes the bank proof.
 - CI time with the MMSE block was measured only on a machine shared with a
   synthesis run and equivalence proofs: `make -j8 lint elab` took 458 s and
   `make test COVERAGE=1` 2,118 s there. The elaboration of the MMSE block
