@@ -66,7 +66,7 @@ make lint           # Verilator -Wall and slang on the large, small and two-lane
 make elab           # Yosys elaboration with latch, loop and driver checks
 make test           # unit and top-level tests (COVERAGE=1 adds coverage collection)
 make coverage       # merged line, branch and test-plan coverage of rtl/
-make formal         # SymbiYosys proofs: the core on the two-lane build, the MMSE slots and registers
+make formal         # SymbiYosys proofs: the core on the two-lane build, the MMSE slots, registers and apply unit
 make mutants        # the whole planted-fault table
 make mutants-units  # the rows of the units with their own testbenches
 make synth-timing   # flow synthesis of the large build, timed before placement
@@ -300,6 +300,9 @@ those of the requirements.
 | Channel buffer slots: one owner at a time, only the owner addresses a slot, every slot taken passed to Gram once and free again after its release | proved, unbounded (1-induction, smtbmc yices), 4 s | proved | `formal-mmse-stream-slot` |
 | AXI4-Lite register port: every request answered once, in order, with its OKAY, SLVERR or DECERR response, writes within 2 cycles and reads within 1 cycle of the master being ready | proved, unbounded (abc pdr), 3 s | proved | `formal-mmse-stream-csr` |
 | Planted faults of the block, rows m45 to m82 | 37 killed, m67 proved equivalent with eqy | every row killed or proved equivalent | `mutants` |
+| Apply banks: writes and commits only into a free bank, swaps only onto a committed bank after the last weight read of the set, every read from its own set's bank | proved, unbounded (2-induction, smtbmc yices), one array row, well-framed sets of 1 to 3 REs | proved | `formal-mmse-apply-bank` |
+| Apply beats: four input beats per output beat in detection, one per four in precoding, TLAST on each set's last beat, each record after its set's last beat and in set order, free TREADY | bounded, 24 cycles from reset (smtbmc bitwuzla), same configuration | proved | `formal-mmse-apply-beats` |
+| Apply proof covers: precoding bank hand-over, sets back to back, full output FIFO, records held by backpressure | every cover reached within 40 cycles | reached | `formal-mmse-apply-cover` |
 
 ### Synthesis
 
@@ -362,8 +365,8 @@ known data corruption or a hang.
 
 The MMSE detector and precoder is not released. Every unit is in RTL and
 the block runs end to end at the top level in both modes, but its layout,
-code coverage and gate-level run are not yet done, and only the channel
-buffer slots and the register port have formal proofs.
+code coverage and gate-level run are not yet done, and its Gram unit,
+inversion and weight stage have no formal proofs.
 
 ## Known issues
 
@@ -389,11 +392,23 @@ or a feature not yet built.
   (`formal-axi-arb_grant`).
 - Area: one lane is about 219,000 cells after synthesis, 138,000 of them in
   the 24 FMAs of its two complex MAC slots.
-- MMSE block: no layout, code coverage or gate-level run yet, and formal
-  proofs only of the channel buffer slots and the register port.
+- MMSE block: no layout of the larger units, no code coverage and no
+  gate-level run yet, and no formal proofs of the Gram unit, the inversion
+  or the weight stage.
   Synthesis and timing figures come from each unit synthesized alone. The
   whole-block run (`make synth-timing-mmse`), which also times the paths
   between units, has not finished in a session.
+- Formal, apply unit: the beat conservation proof is bounded at 24 cycles
+  from reset, which spans two complete sets. An induction over the output
+  FIFO, the array pipeline and the record queues was not decided by yices,
+  bitwuzla or boolector within 400 s. Both apply proofs assume well-framed
+  sample packets, so the beat counts under early or missing TLAST and older
+  or newer packets are checked only by simulation, where the bank read and
+  beat accounting of `ils_mmse_apply_flow_checker` also stops at the first
+  framing error until the next reset. The proofs use one array row and
+  sets of 1 to 3 REs. They are safety proofs:
+  a commit ready held low while a set is active, which only slows the unit,
+  passes the bank proof.
 - CI time with the MMSE block was measured only on a machine shared with a
   synthesis run and equivalence proofs: `make -j8 lint elab` took 458 s and
   `make test COVERAGE=1` 2,118 s there, with the steps run one after
