@@ -16,6 +16,11 @@ def fail_line(text):
     print(f"{TARGET}: FAIL {text}")
 
 
+def set_target(name):
+    global TARGET
+    TARGET = name
+
+
 # -----------------------------------------------------------------------------
 # Data files
 # -----------------------------------------------------------------------------
@@ -106,6 +111,7 @@ def plan_groups(path, errors):
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--name", default=TARGET)
     parser.add_argument("--merged", required=True)
     parser.add_argument("--inputs", nargs="*", default=[])
     parser.add_argument("--list", required=True)
@@ -115,6 +121,7 @@ def main():
     parser.add_argument("--branch-min", type=float, required=True)
     parser.add_argument("--report", required=True)
     args = parser.parse_args()
+    set_target(args.name)
 
     errors = []
     for path in args.inputs:
@@ -151,6 +158,13 @@ def main():
     line_hit = sum(1 for count in line_hits.values() if count)
     branch_total = len(branch_hits)
     branch_hit = sum(1 for count in branch_hits.values() if count)
+    # per file, ahead of the unhit items
+    files = sorted({path for path, _ in line_hits} | {key[0] for key in branch_hits})
+    for name in files:
+        lines = [count for (path, _), count in line_hits.items() if path == name]
+        arms = [count for key, count in branch_hits.items() if key[0] == name]
+        report.append(f"file {name} lines {sum(1 for c in lines if c)} of {len(lines)}, "
+                      f"branches {sum(1 for c in arms if c)} of {len(arms)}")
     for (path, line), count in sorted(line_hits.items()):
         if not count:
             report.append(f"line {path}:{line}")

@@ -2,7 +2,7 @@
 # apply.mk : Apply unit test and lint targets
 # =============================================================================
 
-APPLY_BUILD   := $(BUILD)/mmse_apply
+APPLY_BUILD   := $(BUILD)/mmse_apply$(if $(filter 1,$(COVERAGE)),_coverage)
 APPLY_SEED    ?= 1
 
 APPLY_RTL     := rtl/ils_mmse_pkg.sv \
@@ -38,12 +38,12 @@ lint-mmse-apply:
 # failure is no kill.
 test-mmse-apply: $(if $(MUTANT),,lint-mmse-apply)
 	@mkdir -p $(APPLY_BUILD)
-	@$(VERILATOR) $(APPLY_VFLAGS) -Mdir $(APPLY_BUILD)/obj $(APPLY_VLT) \
+	@$(VERILATOR) $(APPLY_VFLAGS) $(COVERAGE_VFLAGS) -Mdir $(APPLY_BUILD)/obj $(APPLY_VLT) \
 	  $(APPLY_RTL) $(APPLY_CHECKER) $(APPLY_TB) > $(APPLY_BUILD)/build.log 2>&1 \
 	  || { tail -n 40 $(APPLY_BUILD)/build.log; echo "test-mmse-apply: 0 passed, 1 failed"; exit 1; }
 	@status=0; \
 	$(APPLY_BUILD)/obj/Vils_mmse_apply_tb +seed=$(APPLY_SEED) +verilator+rand+reset+2 \
-	  +verilator+seed+$(APPLY_SEED) > $(APPLY_BUILD)/sim.log 2>&1 || status=$$?; \
+	  +verilator+seed+$(APPLY_SEED) $(call coverage_file,mmse_apply) > $(APPLY_BUILD)/sim.log 2>&1 || status=$$?; \
 	grep -E '^FAIL|^  (got|expected)|Error|Assertion|^phase |^ties ' $(APPLY_BUILD)/sim.log | head -n 60; \
 	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(APPLY_BUILD)/sim.log | tail -n 1); \
 	passed=$$(echo "$$summary" | sed -n 's/^\([0-9]*\) passed.*/\1/p'); \

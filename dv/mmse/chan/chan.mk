@@ -2,7 +2,7 @@
 # chan.mk : Channel ingress and channel buffer unit test
 # =============================================================================
 
-CHAN_BUILD   := $(BUILD)/mmse_chan
+CHAN_BUILD   := $(BUILD)/mmse_chan$(if $(filter 1,$(COVERAGE)),_coverage)
 CHAN_SEED    ?= 1
 
 CHAN_RTL     := rtl/ils_mmse_pkg.sv \
@@ -33,12 +33,12 @@ lint-mmse-chan:
 # failure is no kill.
 test-mmse-chan: $(if $(MUTANT),,lint-mmse-chan)
 	@mkdir -p $(CHAN_BUILD)
-	@$(VERILATOR) $(CHAN_VFLAGS) -Mdir $(CHAN_BUILD)/obj $(CHAN_VLT) \
+	@$(VERILATOR) $(CHAN_VFLAGS) $(COVERAGE_VFLAGS) -Mdir $(CHAN_BUILD)/obj $(CHAN_VLT) \
 	  $(CHAN_RTL) $(CHAN_CHECKER) $(CHAN_TB) > $(CHAN_BUILD)/build.log 2>&1 \
 	  || { tail -n 40 $(CHAN_BUILD)/build.log; echo "test-mmse-chan: 0 passed, 1 failed"; exit 1; }
 	@status=0; \
 	$(CHAN_BUILD)/obj/Vils_mmse_chan_tb +verilator+rand+reset+2 \
-	  +verilator+seed+$(CHAN_SEED) > $(CHAN_BUILD)/sim.log 2>&1 || status=$$?; \
+	  +verilator+seed+$(CHAN_SEED) $(call coverage_file,mmse_chan) > $(CHAN_BUILD)/sim.log 2>&1 || status=$$?; \
 	grep -E '^FAIL|Error|Assertion|^sets ' $(CHAN_BUILD)/sim.log | head -n 40; \
 	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(CHAN_BUILD)/sim.log | tail -n 1); \
 	passed=$$(echo "$$summary" | sed -n 's/^\([0-9]*\) passed.*/\1/p'); \

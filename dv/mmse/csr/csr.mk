@@ -2,7 +2,7 @@
 # csr.mk : MMSE register block, header and checker tests
 # =============================================================================
 
-MMSE_CSR_BUILD := $(BUILD)/mmse_csr
+MMSE_CSR_BUILD := $(BUILD)/mmse_csr$(if $(filter 1,$(COVERAGE)),_coverage)
 MMSE_CSR_SEEDS ?= 1 2 3
 MMSE_CSR_CC    ?= cc
 
@@ -50,7 +50,7 @@ $(MMSE_CSR_REGS): $(MMSE_CSR_REGS_C) $(MMSE_CSR_HEADER)
 
 $(MMSE_CSR_BUILD)/Vtb: $(MMSE_CSR_RTL) $(MMSE_CSR_TB)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(MMSE_CSR_VFLAGS) --Mdir $(@D)/obj -o ../Vtb $(MMSE_CSR_RTL) $(MMSE_CSR_TB) \
+	$(VERILATOR) $(MMSE_CSR_VFLAGS) $(COVERAGE_VFLAGS) --Mdir $(@D)/obj -o ../Vtb $(MMSE_CSR_RTL) $(MMSE_CSR_TB) \
 	  > $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
 
 $(MMSE_CSR_BUILD)/stream/Vtb: $(MMSE_STREAM_RTL) $(MMSE_STREAM_TB)
@@ -98,6 +98,7 @@ test-mmse-csr:
 	  for seed in $(MMSE_CSR_SEEDS); do \
 	    log=$(MMSE_CSR_BUILD)/sim_$$seed.log; \
 	    timeout 600 $(MMSE_CSR_BUILD)/Vtb +verilator+rand+reset+2 +verilator+seed+$$seed \
+	      $(call coverage_file,mmse_csr.$$seed) \
 	      > $$log 2>&1; status=$$?; \
 	    summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
 	    grep -E '^(FAIL|ERROR|%Error)' $$log | head -n 20; \

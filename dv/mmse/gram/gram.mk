@@ -2,7 +2,7 @@
 # gram.mk : Gram unit test
 # =============================================================================
 
-GRAM_BUILD   := $(BUILD)/mmse_gram
+GRAM_BUILD   := $(BUILD)/mmse_gram$(if $(filter 1,$(COVERAGE)),_coverage)
 GRAM_SEEDS   ?= 1 2 3
 
 GRAM_RTL     := rtl/ils_pkg.sv \
@@ -37,14 +37,14 @@ lint-mmse-gram:
 # failure is no kill.
 test-mmse-gram: $(if $(MUTANT),,lint-mmse-gram)
 	@mkdir -p $(GRAM_BUILD)
-	@$(VERILATOR) $(GRAM_VFLAGS) -Mdir $(GRAM_BUILD)/obj \
+	@$(VERILATOR) $(GRAM_VFLAGS) $(COVERAGE_VFLAGS) -Mdir $(GRAM_BUILD)/obj \
 	  $(GRAM_RTL) $(GRAM_CHECKER) $(GRAM_TB) > $(GRAM_BUILD)/build.log 2>&1 \
 	  || { tail -n 40 $(GRAM_BUILD)/build.log; echo "test-mmse-gram: 0 passed, 1 failed"; exit 1; }
 	@total_passed=0; total_failed=0; \
 	for seed in $(GRAM_SEEDS); do \
 	  log=$(GRAM_BUILD)/sim_$$seed.log; status=0; \
 	  $(GRAM_BUILD)/obj/Vtb_gram +seed=$$seed +verilator+rand+reset+2 \
-	    +verilator+seed+$$seed > $$log 2>&1 || status=$$?; \
+	    +verilator+seed+$$seed $(call coverage_file,mmse_gram.$$seed) > $$log 2>&1 || status=$$?; \
 	  grep -E 'ERROR|Error|Assertion' $$log | head -n 20; \
 	  summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
 	  passed=$$(echo "$$summary" | sed -n 's/^\([0-9]*\) passed.*/\1/p'); \

@@ -3,7 +3,7 @@
 # =============================================================================
 
 MMSE_INV_DIR    := dv/mmse/inv
-MMSE_INV_BUILD  := $(BUILD)/mmse_inv
+MMSE_INV_BUILD  := $(BUILD)/mmse_inv$(if $(filter 1,$(COVERAGE)),_coverage)
 MMSE_INV_PYTHON ?= $(or $(PYTHON),python3)
 MMSE_INV_SEED   ?= 1
 
@@ -41,7 +41,7 @@ MMSE_INV_VFLAGS := \
 
 $(MMSE_INV_SIM): $(MMSE_INV_RTL) $(MMSE_INV_TB) rtl/ils_mmse.f
 	@mkdir -p $(MMSE_INV_BUILD)
-	$(VERILATOR) $(MMSE_INV_VFLAGS) -Mdir $(MMSE_INV_BUILD)/obj $(MMSE_INV_RTL) $(MMSE_INV_TB) \
+	$(VERILATOR) $(MMSE_INV_VFLAGS) $(COVERAGE_VFLAGS) -Mdir $(MMSE_INV_BUILD)/obj $(MMSE_INV_RTL) $(MMSE_INV_TB) \
 	  > $(MMSE_INV_BUILD)/build.log 2>&1 || { tail -40 $(MMSE_INV_BUILD)/build.log; exit 1; }
 
 $(MMSE_INV_BUILD)/cases.txt: $(MMSE_INV_DIR)/gen_inv_cases.py
@@ -59,7 +59,8 @@ test-mmse-inv: $(MMSE_INV_BUILD)/cases.txt
 	-@$(MAKE) --no-print-directory $(MMSE_INV_SIM); echo $$? > $(MMSE_INV_BUILD)/build.rc
 	-@if [ "$$(cat $(MMSE_INV_BUILD)/build.rc)" = 0 ]; then \
 	  cd $(MMSE_INV_BUILD) && ./obj/Vils_mmse_inv_tb +cases=cases.txt +dump=dump.txt \
-	    +verilator+rand+reset+2 +verilator+seed+$(MMSE_INV_SEED) > sim.log 2>&1; \
+	    +verilator+rand+reset+2 +verilator+seed+$(MMSE_INV_SEED) \
+	    $(call coverage_file_abs,mmse_inv) > sim.log 2>&1; \
 	  echo $$? > sim.rc; else echo 1 > $(MMSE_INV_BUILD)/sim.rc; fi
 	-@$(MMSE_INV_PYTHON) $(MMSE_INV_DIR)/inv_accuracy.py $(MMSE_INV_BUILD)/dump.txt \
 	  > $(MMSE_INV_BUILD)/accuracy.log 2>&1; echo $$? > $(MMSE_INV_BUILD)/accuracy.rc

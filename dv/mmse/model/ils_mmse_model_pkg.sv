@@ -211,6 +211,14 @@ package ils_mmse_model_pkg;
     return sign ? -result : result;
   endfunction
 
+  // side of the Q15 range that a value leaves, -1 inside it
+  function automatic int limit_side(longint value);
+    /* verilator no_inline_task */
+    if (value > 32767) return 0;
+    if (value < -32768) return 1;
+    return -1;
+  endfunction
+
   function automatic bit [15:0] sat16(longint value, ref int unsigned saturated);
     /* verilator no_inline_task */
     if (value > 32767) begin
@@ -531,13 +539,27 @@ package ils_mmse_model_pkg;
     input cq_t bank[4][16][16], input bit [7:0] exponent[16], input bit mode, input bit [4:0] shift,
     input beat_bits_t in_beats[4], output beat_bits_t out_beats[4], output int unsigned saturated);
     /* verilator no_inline_task */
+    int unsigned limited[2][2];
+    apply_re_limits(bank, exponent, mode, shift, in_beats, out_beats, saturated, limited);
+  endfunction
+
+  // The same, with the saturations counted by component (real, imaginary)
+  // and side (0x7FFF, 0x8000) for the testbench covergroups.
+  function automatic void apply_re_limits(
+    input cq_t bank[4][16][16], input bit [7:0] exponent[16], input bit mode, input bit [4:0] shift,
+    input beat_bits_t in_beats[4], output beat_bits_t out_beats[4], output int unsigned saturated,
+    output int unsigned limited[2][2]);
+    /* verilator no_inline_task */
     int shift_value = int'($signed(shift));
     saturated = 0;
+    limited   = '{default: '{default: 0}};
     for (int b = 0; b < 4; b++) out_beats[b] = '0;
     if (!mode) begin
       for (int k = 0; k < 16; k++) begin
         longint        sum_re = 0;
         longint        sum_im = 0;
+        longint        value_re;
+        longint        value_im;
         bit     [15:0] re;
         bit     [15:0] im;
         for (int ant = 0; ant < 64; ant++) begin
@@ -546,14 +568,20 @@ package ils_mmse_model_pkg;
           sum_re += q_re(wv) * q_re(yv) - q_im(wv) * q_im(yv);
           sum_im += q_re(wv) * q_im(yv) + q_im(wv) * q_re(yv);
         end
-        re = sat16(round_shift(sum_re, int'($signed(exponent[k])) + shift_value), saturated);
-        im = sat16(round_shift(sum_im, int'($signed(exponent[k])) + shift_value), saturated);
+        value_re = round_shift(sum_re, int'($signed(exponent[k])) + shift_value);
+        value_im = round_shift(sum_im, int'($signed(exponent[k])) + shift_value);
+        if (limit_side(value_re) >= 0) limited[0][limit_side(value_re)]++;
+        if (limit_side(value_im) >= 0) limited[1][limit_side(value_im)]++;
+        re                     = sat16(value_re, saturated);
+        im                     = sat16(value_im, saturated);
         out_beats[0][32*k+:32] = {im, re};
       end
     end else begin
       for (int ant = 0; ant < 64; ant++) begin
         longint        sum_re = 0;
         longint        sum_im = 0;
+        longint        value_re;
+        longint        value_im;
         bit     [15:0] re;
         bit     [15:0] im;
         for (int k = 0; k < 16; k++) begin
@@ -562,8 +590,12 @@ package ils_mmse_model_pkg;
           sum_re += q_re(wv) * q_re(sv) - q_im(wv) * q_im(sv);
           sum_im += q_re(wv) * q_im(sv) + q_im(wv) * q_re(sv);
         end
-        re = sat16(round_shift(sum_re, -15 + shift_value), saturated);
-        im = sat16(round_shift(sum_im, -15 + shift_value), saturated);
+        value_re = round_shift(sum_re, -15 + shift_value);
+        value_im = round_shift(sum_im, -15 + shift_value);
+        if (limit_side(value_re) >= 0) limited[0][limit_side(value_re)]++;
+        if (limit_side(value_im) >= 0) limited[1][limit_side(value_im)]++;
+        re                                 = sat16(value_re, saturated);
+        im                                 = sat16(value_im, saturated);
         out_beats[ant/16][32*(ant%16)+:32] = {im, re};
       end
     end
@@ -572,6 +604,17 @@ package ils_mmse_model_pkg;
   // ===========================================================================
   // One set
   // ===========================================================================
+
+  // Counts read by the testbench covergroups: sample packets by pairing
+  // outcome, and saturations by mode, component and side.
+  localparam int PAIR_IN_ORDER = 0;
+  localparam int PAIR_OLDER = 1;
+  localparam int PAIR_NEWER = 2;
+
+  class ils_mmse_model_cover;
+    static int unsigned pairing   [3];
+    static int unsigned saturation[2] [2] [2];
+  endclass
 
   class ils_mmse_model_set;
     beat_bits_t         desc;
@@ -602,12 +645,12 @@ package ils_mmse_model_pkg;
     beat_bits_t         re_out    [ $];
 
     function new(beat_bits_t descriptor);
-      desc     = descriptor;
-      seq      = descriptor[15:0];
-      tag      = descriptor[31:16];
-      k_field  = descriptor[36:32];
-      mode     = descriptor[40];
-      s2       = descriptor[95:64];
+      desc    = descriptor;
+      seq     = descriptor[15:0];
+      tag     = descriptor[31:16];
+      k_field = descriptor[36:32];
+      mode    = descriptor[40];
+      s2      = descriptor[95:64];
       if (s2 == 32'h8000_0000) s2 = 32'h0;
       shift    = descriptor[100:96];
       status   = '0;
@@ -784,13 +827,16 @@ package ils_mmse_model_pkg;
             if (sets.size() == 0 || !sets[0].chan_done) return;
             difference = shortint'(beat.user - sets[0].seq);
             if (difference < 0) begin
+              ils_mmse_model_cover::pairing[PAIR_OLDER]++;
               errors[ST_SAMPLE_OLD] = 1'b1;
               sample_state          = SAMPLE_DROP;
             end else if (difference > 0) begin
+              ils_mmse_model_cover::pairing[PAIR_NEWER]++;
               sets[0].status[ST_SAMPLE_MISSING] = 1'b1;
               close_set(sets[0]);
               held = 1'b1;
             end else begin
+              ils_mmse_model_cover::pairing[PAIR_IN_ORDER]++;
               held         = 1'b0;
               sample_state = SAMPLE_TAKE;
               sets[0].re_in.delete();
@@ -832,10 +878,15 @@ package ils_mmse_model_pkg;
       beat_bits_t  in_beats  [4];
       beat_bits_t  out_beats [4];
       int unsigned saturated;
+      int unsigned limited   [2] [2];
       int          out_count;
       bit          tlast;
       for (int b = 0; b < 4; b++) in_beats[b] = (b < set.re_in.size()) ? set.re_in[b] : '0;
-      apply_re(set.bank, set.exponent, set.mode, set.shift, in_beats, out_beats, saturated);
+      apply_re_limits(set.bank, set.exponent, set.mode, set.shift, in_beats, out_beats, saturated,
+                      limited);
+      for (int component = 0; component < 2; component++)
+      for (int side = 0; side < 2; side++)
+      ils_mmse_model_cover::saturation[set.mode][component][side] += limited[component][side];
       set.re_done++;
       set.saturated += saturated;
       re_in_count++;

@@ -343,12 +343,32 @@ class test_registers extends ils_mmse_tb_test;
   endtask
 
   task strobes();
-    bit [3:0] partial[$];
+    bit [ 3:0] partial  [$];
+    bit [11:0] registers[$];
     partial = '{4'h0, 4'h1, 4'h7, 4'hE, 4'h8};
     foreach (partial[index]) begin
       env.reg_write(REG_CONTROL, 32'h1, RESP_SLVERR, partial[index]);
       env.reg_write(REG_IRQ_ENABLE, 32'h3FF, RESP_SLVERR, partial[index]);
     end
+
+    // every register, read-only ones included
+    registers = '{
+      REG_ID,
+      REG_CONTROL,
+      REG_STATUS,
+      REG_ERROR,
+      REG_IRQ_ENABLE,
+      REG_CYCLES,
+      REG_SETS,
+      REG_RES_IN,
+      REG_RES_OUT,
+      REG_APPLY_BUSY,
+      REG_STALL_WEIGHT,
+      REG_STALL_INPUT,
+      REG_STALL_OUTPUT
+    };
+    foreach (registers[index])
+      env.reg_write(registers[index], 32'h3, RESP_SLVERR, 4'(rng.range(0, 14)));
     env.reg_expect(REG_CONTROL, 0, "CONTROL after partial strobes");
     env.reg_expect(REG_IRQ_ENABLE, 0, "IRQ_ENABLE after partial strobes");
   endtask
@@ -360,6 +380,10 @@ class test_registers extends ils_mmse_tb_test;
     env.reg_write(REG_RES_IN, 32'h66);
     env.reg_write(REG_RES_OUT, 32'h77);
     env.reg_write(REG_APPLY_BUSY, 32'h88);
+    env.reg_write(REG_CYCLES, 32'h99);
+    env.reg_write(REG_STALL_WEIGHT, 32'hAA);
+    env.reg_write(REG_STALL_INPUT, 32'hBB);
+    env.reg_write(REG_STALL_OUTPUT, 32'hCC);
     env.reg_expect(REG_ID, MMSE_ID, "ID after a write");
     env.reg_expect(REG_STATUS, 0, "STATUS after a write");
     check_counters_zero("after writes to counters");

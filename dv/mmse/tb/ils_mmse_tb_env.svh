@@ -320,6 +320,11 @@ class ils_mmse_tb_env;
     reg_expect(REG_RES_IN, model.res_in() - res_in_offset, {where, ": RES_IN"});
     reg_expect(REG_RES_OUT, model.res_out() - res_out_offset, {where, ": RES_OUT"});
     reg_expect(REG_IRQ_ENABLE, 32'(irq_enable), {where, ": IRQ_ENABLE"});
+
+    // stall counters, read for the covergroups only
+    reg_read(REG_STALL_WEIGHT, status_value);
+    reg_read(REG_STALL_INPUT, status_value);
+    reg_read(REG_STALL_OUTPUT, status_value);
     reg_read(REG_STATUS, status_value);
     if (status_value[0])
       ils_mmse_tb_log::error($sformatf("%s: STATUS.BUSY set with every set done", where));

@@ -161,3 +161,36 @@ class test_accuracy extends ils_mmse_tb_test;
     ils_mmse_tb_log::info($sformatf("accuracy sets written to %s", path));
   endtask
 endclass
+
+// ---------------------------------------------------------------------------
+// Long sets
+// ---------------------------------------------------------------------------
+
+// A set of 4,096 REs in each mode, each followed by sets of 144 and 288 REs
+// of both modes. The short sets queue behind the long one, so each mode
+// pair meets with the next weights ready early.
+class test_long_sets extends ils_mmse_tb_test;
+  function new(string name, bit [63:0] seed, ils_mmse_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  task send(bit mode, int unsigned res);
+    ils_mmse_tb_set set;
+    set                 = gen.make_set(rng.range(1, 16), mode, res, NOISE_MATCHED);
+    set.status_must_not = ST_FRAMING;
+    env.send_set(set);
+    set.sample_data.delete();
+  endtask
+
+  task body();
+    env.set_traffic(0, 0);
+    for (int mode = 0; mode < 2; mode++) begin
+      send(mode[0], 4096);
+      send(1'b0, 144);
+      send(1'b1, 144);
+      send(1'b1, 288);
+      send(1'b0, 288);
+      env.finish($sformatf("%s: %s", name, pick(mode[0], "precoding", "detection")));
+    end
+  endtask
+endclass

@@ -95,6 +95,10 @@ package ils_mmse_tb_pkg;
         test_accuracy test = new(name, seed, env);
         return test;
       end
+      "long_sets": begin
+        test_long_sets test = new(name, seed, env);
+        return test;
+      end
       default: return null;
     endcase
   endfunction

@@ -4,7 +4,9 @@
 # =============================================================================
 # usage: ils_mmse_tb_run.sh BUILD_DIR JOBS TIMEOUT test:seed ...
 # The accuracy test also needs MMSE_PYTHON and MMSE_ACCURACY (the check
-# script). MMSE_TARGET names the summary line and the log folder.
+# script). MMSE_TARGET names the summary line and the log folder. With
+# MMSE_COVERAGE_PREFIX set, each run writes its coverage data to
+# PREFIX.TEST.SEED.dat, removed first so that a crash leaves no old file.
 set -u
 
 build_dir=$1
@@ -17,6 +19,7 @@ log_dir="$build_dir/logs/$target"
 mkdir -p "$log_dir"
 python_cmd=${MMSE_PYTHON:-python3}
 accuracy_check=${MMSE_ACCURACY:-}
+coverage_prefix=${MMSE_COVERAGE_PREFIX:-}
 
 run_one() {
   local entry=$1 test seed log status line dump check_log check_status tally
@@ -29,6 +32,10 @@ run_one() {
   if [ "$test" = accuracy ]; then
     rm -f "$dump" "$check_log"
     extra=(+dump="$dump")
+  fi
+  if [ -n "$coverage_prefix" ]; then
+    rm -f "$coverage_prefix.$test.$seed.dat"
+    extra+=(+verilator+coverage+file+"$coverage_prefix.$test.$seed.dat")
   fi
   timeout "$timeout_s" "$binary" +test="$test" +seed="$seed" +verilator+seed+"$seed" \
     +verilator+rand+reset+2 ${extra[@]+"${extra[@]}"} > "$log" 2>&1
@@ -63,7 +70,7 @@ run_one() {
   echo "$line" > "$log_dir/$test.$seed.result"
 }
 export -f run_one
-export binary log_dir timeout_s python_cmd accuracy_check
+export binary log_dir timeout_s python_cmd accuracy_check coverage_prefix
 
 rm -f "$log_dir"/*.result
 printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {}

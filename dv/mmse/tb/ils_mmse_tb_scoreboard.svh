@@ -2,6 +2,17 @@
 // ils_mmse_tb_scoreboard.svh : Beat comparison against the reference model
 // =============================================================================
 
+// Records handed to the covergroups of a coverage build. A null entry marks
+// a reset, which ends the run of consecutive sets.
+class ils_mmse_tb_cover;
+  static bit             enabled     = 1'b0;
+  static ils_mmse_tb_set records[$];
+
+  static function void record(ils_mmse_tb_set set);
+    if (enabled) records.push_back(set);
+  endfunction
+endclass
+
 // Every accepted input beat goes to the model in acceptance order, and every
 // output beat and info record is compared with the model's next one. The
 // record header is also checked against the set that the test sent.
@@ -35,6 +46,7 @@ class ils_mmse_tb_scoreboard;
 
   // a reset loses every set in flight
   function void reset();
+    ils_mmse_tb_cover::record(null);
     pending_records.delete();
     held_info.delete();
     info_beats = 0;
@@ -163,6 +175,7 @@ class ils_mmse_tb_scoreboard;
     set.saturated_seen = data[127:96];
     set.dropped_seen   = data[143:128];
     set.latency_seen   = data[191:160];
+    ils_mmse_tb_cover::record(set);
     if (data[15:0] != set.seq || data[31:16] != set.tag || data[36:32] != set.k_field ||
         data[40] != set.mode)
       ils_mmse_tb_log::error($sformatf(

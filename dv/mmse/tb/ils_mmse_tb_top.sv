@@ -103,6 +103,33 @@ module ils_mmse_tb_top;
   );
 
   // ===========================================================================
+  // Test plan covergroups
+  // ===========================================================================
+
+`ifdef ILS_MMSE_TB_COVERAGE
+  ils_mmse_tb_coverage u_coverage (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awaddr (u_axil_if.awaddr),
+    .s_axil_awvalid(u_axil_if.awvalid),
+    .s_axil_awready(u_axil_if.awready),
+    .s_axil_wstrb  (u_axil_if.wstrb),
+    .s_axil_wvalid (u_axil_if.wvalid),
+    .s_axil_wready (u_axil_if.wready),
+    .s_axil_bresp  (u_axil_if.bresp),
+    .s_axil_bvalid (u_axil_if.bvalid),
+    .s_axil_bready (u_axil_if.bready),
+    .s_axil_araddr (u_axil_if.araddr),
+    .s_axil_arvalid(u_axil_if.arvalid),
+    .s_axil_arready(u_axil_if.arready),
+    .s_axil_rdata  (u_axil_if.rdata),
+    .s_axil_rresp  (u_axil_if.rresp),
+    .s_axil_rvalid (u_axil_if.rvalid),
+    .s_axil_rready (u_axil_if.rready)
+  );
+`endif
+
+  // ===========================================================================
   // Watchdog
   // ===========================================================================
 

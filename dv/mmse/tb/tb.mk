@@ -3,7 +3,7 @@
 # =============================================================================
 
 MMSE_TB_DIR     := dv/mmse/tb
-MMSE_TB_BUILD   := $(BUILD)/mmse_top
+MMSE_TB_BUILD   := $(BUILD)/mmse_top$(if $(filter 1,$(COVERAGE)),_coverage)
 MMSE_TB_JOBS    ?= 2
 MMSE_TB_TIMEOUT ?= 900
 MMSE_ACCURACY   ?= dv/mmse/scripts/mmse_accuracy.py
@@ -20,6 +20,11 @@ MMSE_TB_SOURCES := \
   $(MMSE_TB_DIR)/ils_mmse_tb_top.sv
 
 MMSE_TB_HEADERS := $(wildcard $(MMSE_TB_DIR)/*.svh)
+
+# A coverage build adds the test plan covergroups, and each run names its
+# data file after its test and seed.
+MMSE_TB_COVERAGE := $(MMSE_TB_DIR)/ils_mmse_tb_coverage.sv
+MMSE_TB_COVERAGE_FLAGS = $(if $(COVERAGE_ON),$(COVERAGE_VFLAGS) +define+ILS_MMSE_TB_COVERAGE)
 MMSE_TB_RTL      = $(filter %.sv,$(shell cat $(MMSE_TB_RTL_F) $(MMSE_TB_CHECK_F) 2>/dev/null))
 
 MMSE_TB_VFLAGS := \
@@ -40,7 +45,7 @@ MMSE_TB_TESTS := \
   $(addprefix random:,1 2 3 4 5 6) \
   desc_illegal:1 chan_tlast:1 sample_tlast:1 sample_seq:1 inv_fail:1 weak_layer:1 \
   saturation:1 disable:1 reset_traffic:1 reset_traffic:2 first_cycle:1 m1_precode:1 \
-  m5_extremes:1 registers:1
+  m5_extremes:1 registers:1 long_sets:1
 
 MMSE_TB_PERF := perf_slot:1 perf_b2b:1 perf_latency:1 accuracy:1
 
@@ -53,10 +58,12 @@ MMSE_TB_PERF := perf_slot:1 perf_b2b:1 perf_latency:1 accuracy:1
 MMSE_TESTS += test-mmse-top test-mmse-perf
 
 $(MMSE_TB_BUILD)/Vils_mmse_tb_top: $(MMSE_TB_RTL_F) $(MMSE_TB_CHECK_F) $(MMSE_TB_RTL) \
-                                   $(MMSE_TB_SOURCES) $(MMSE_TB_HEADERS) $(MMSE_TB_DIR)/tb.mk
+                                   $(MMSE_TB_SOURCES) $(MMSE_TB_HEADERS) $(MMSE_TB_DIR)/tb.mk \
+                                   $(if $(COVERAGE_ON),$(MMSE_TB_COVERAGE))
 	@mkdir -p $(@D)
-	MAKEFLAGS= $(VERILATOR) $(MMSE_TB_VFLAGS) \
+	MAKEFLAGS= $(VERILATOR) $(MMSE_TB_VFLAGS) $(MMSE_TB_COVERAGE_FLAGS) \
 	  -f $(MMSE_TB_RTL_F) -f $(MMSE_TB_CHECK_F) $(MMSE_TB_SOURCES) \
+	  $(if $(COVERAGE_ON),$(MMSE_TB_COVERAGE)) \
 	  -Mdir $(@D)/obj -o ../Vils_mmse_tb_top > $(@D)/build.log 2>&1 || \
 	  { tail -40 $(@D)/build.log; exit 1; }
 
@@ -70,5 +77,6 @@ test-mmse-top test-mmse-perf: test-mmse-%:
 	@flock $(MMSE_TB_BUILD)/build.lock $(MAKE) --no-print-directory $(MMSE_TB_BUILD)/Vils_mmse_tb_top || \
 	  { echo "FAIL build mmse_top"; echo "$@: 0 passed, 1 failed"; exit 1; }
 	@MMSE_TARGET=$@ MMSE_PYTHON="$(PYTHON)" MMSE_ACCURACY=$(MMSE_ACCURACY) \
+	  MMSE_COVERAGE_PREFIX=$(if $(COVERAGE_ON),$(abspath $(COVERAGE_DIR))/mmse_top) \
 	  bash $(MMSE_TB_DIR)/ils_mmse_tb_run.sh $(MMSE_TB_BUILD) $(MMSE_TB_JOBS) $(MMSE_TB_TIMEOUT) \
 	  $(if $(filter top,$*),$(MMSE_TB_TESTS),$(MMSE_TB_PERF))

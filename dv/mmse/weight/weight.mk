@@ -2,7 +2,7 @@
 # weight.mk : MMSE weight stage unit test and lint
 # =============================================================================
 
-WEIGHT_BUILD := $(BUILD)/mmse_weight
+WEIGHT_BUILD := $(BUILD)/mmse_weight$(if $(filter 1,$(COVERAGE)),_coverage)
 WEIGHT_SEED  ?= 1
 WEIGHT_SETS  ?= 200
 
@@ -32,12 +32,13 @@ lint-mmse-weight:
 # A crash, a failed assertion or a missing summary counts as one more failure
 test-mmse-weight:
 	@mkdir -p $(WEIGHT_BUILD)
-	@$(VERILATOR) $(WEIGHT_VFLAGS) -Mdir $(WEIGHT_BUILD)/obj \
+	@$(VERILATOR) $(WEIGHT_VFLAGS) $(COVERAGE_VFLAGS) -Mdir $(WEIGHT_BUILD)/obj \
 	  $(WEIGHT_RTL) $(WEIGHT_CHECKER) $(WEIGHT_TB) > $(WEIGHT_BUILD)/build.log 2>&1 \
 	  || { tail -n 40 $(WEIGHT_BUILD)/build.log; echo "test-mmse-weight: 0 passed, 1 failed"; exit 1; }
 	@status=0; \
 	$(WEIGHT_BUILD)/obj/Vtb_mmse_weight +seed=$(WEIGHT_SEED) +random_sets=$(WEIGHT_SETS) +stream_sets=24 \
-	  +verilator+rand+reset+2 +verilator+seed+$(WEIGHT_SEED) > $(WEIGHT_BUILD)/sim.log 2>&1 \
+	  +verilator+rand+reset+2 +verilator+seed+$(WEIGHT_SEED) $(call coverage_file,mmse_weight) \
+	  > $(WEIGHT_BUILD)/sim.log 2>&1 \
 	  || status=$$?; \
 	grep -E 'MISMATCH|ERROR|Assertion|^  tile|^(random|back to back|idle|sets|events|        )' \
 	  $(WEIGHT_BUILD)/sim.log | head -n 60; \
