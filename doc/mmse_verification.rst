@@ -92,7 +92,10 @@ runs the target measurements.
    ``first_cycle``   An access on every port in the first cycle after reset
    ``m1_precode``    Back-to-back precoding sets and precoding then detection, next weights ready early
    ``m5_extremes``   Every channel coefficient 0x80008000 with K = 1 and K = 16, extreme samples
-   ``registers``     ID, reset values, W1C, IRQ_ENABLE and ``irq``, CLEAR, DECERR and SLVERR
+   ``registers``     ID, reset values, W1C, IRQ_ENABLE and ``irq``, CLEAR, DECERR and SLVERR,
+                     a write with a partial strobe to every register and to unmapped offsets
+   ``long_sets``     A set of 4,096 REs in each mode, each followed by sets of 144 and 288 REs of
+                     both modes whose weights are ready before the long set ends
    ``perf_slot``     The slot of 137 sets with streams that never stall, in each mode
    ``perf_b2b``      Back-to-back sets of 256 REs, in each mode
    ``perf_latency``  One set into an idle block, in each mode and at several K
@@ -134,11 +137,127 @@ testbenches. m67 changes the reset value of the ingress row counter, which
 is read only after a descriptor has cleared it, and the eqy proof
 ``dv/mutants/eqy/m67.eqy`` shows the changed unit equivalent at its ports.
 
-4 Not yet run
+4 Coverage
+==========
+
+4.1 Collection
+--------------
+
+``make test COVERAGE=1`` builds the unit testbenches and the top-level
+testbench of the block with Verilator line, branch and user coverage, in
+build folders of their own (suffix ``_coverage``). Each bench is built once,
+as without coverage, and each run writes its own data file to
+``$(BUILD)/coverage/``: one per unit run and seed, and one per top-level
+test and seed, named after the test. The reference model check
+(``test-mmse-model``) runs no RTL and is built without coverage, as are the
+stream checker runs of ``test-mmse-csr``, which must stop on an assertion.
+
+``make coverage`` checks the core and the block separately, each on the
+data of its own runs. ``make coverage-mmse`` checks the block alone. It
+merges the files of every expected MMSE run, prints the figures under
+``coverage-mmse:`` and fails when an expected file is missing or cannot be
+parsed, when a figure is below its minimum, or when a bin of the test plan
+below is not hit and not listed as known. The report in
+``$(BUILD)/coverage/merged_mmse/report.txt`` gives the figures of each file
+and every line, branch and bin not hit.
+
+4.2 Code coverage
+-----------------
+
+The figures are taken over every file in ``rtl/`` that the MMSE runs
+build, the shared leaf cells included, and merged over the unit and
+top-level runs. Lines and branches are counted as for the core (Ilsan-VDSP
+Verification, section 2.2). The minimums are given below.
+
+.. table:: MMSE code coverage minimums
+
+   ======== ======= ===========================
+   Figure   Minimum Printed by
+   ======== ======= ===========================
+   Lines    90 %    ``coverage-mmse: lines``
+   Branches 90 %    ``coverage-mmse: branches``
+   ======== ======= ===========================
+
+Code is left out of the figures only with a written reason, in the MMSE
+exclusion list of the coverage folder (``dv/coverage/mmse_exclusions.txt``),
+which has the format of the core's list. The exclusions are given below.
+
+.. table:: MMSE code exclusions
+
+   ======================= ==================================================================
+   Files                   Reason
+   ======================= ==================================================================
+   ``rtl/*_checker.sv``    Bound assertion checkers, not synthesized. Their failure arms run
+                           only on a design fault.
+   ``rtl/ils_sfu_seed.sv`` Generated constant table, compared entry by entry with its
+                           generator by the core's ``test-sfu``
+   ======================= ==================================================================
+
+MMSE_FIGURES
+
+5 Test plan
+===========
+
+5.1 Sampling
+------------
+
+The covergroups sit in ``ils_mmse_tb_coverage``, a module of the top-level
+testbench that is built only with coverage. They sample what the testbench
+sees: the info records as the scoreboard receives them, together with the
+set that the test sent, the AXI4-Lite ports, and counts kept by the
+reference model (sample packets by pairing outcome, and saturated output
+components before the limit is applied). No RTL signal is read. As for
+the core, ``make coverage`` reads the bin counts from the merged data file,
+because Verilator returns zero from ``get_coverage()``.
+
+A pair of consecutive sets is sampled when both end with REs and without a
+framing error or illegal descriptor, and no reset falls between them. The
+next set's weights are taken as written in the cycle given by the end of
+its channel packet plus its ``LATENCY``. They are early when that cycle is
+no later than the acceptance of the last sample beat of the set ahead, and
+late when it follows that set's info record, which comes after its last
+weight read. Pairs in between are not sampled. An apply stall kind is hit
+when a read of its counter returns a value above zero, and every
+quiescence check reads the three stall counters.
+
+5.2 Cover points
+----------------
+
+The cover points and the covergroups that hit them are listed below.
+
+.. table:: MMSE cover points
+
+   ============================ ======================== ==========================================================
+   Cover point                  Covergroup               Bins
+   ============================ ======================== ==========================================================
+   Mode and layers              ``cg_mmse_layers``       Detection or precoding x K of 1 to 16, legal descriptors
+   RE counts                    ``cg_mmse_res``          Mode x REs produced: 1, 2 to 143, 144, 145 to 287, 288 and
+                                                         4,096, sets without framing errors
+   Consecutive sets             ``cg_mmse_pair``         Mode of a set x mode of the next x next weights early or
+                                                         late
+   Error cases                  ``cg_mmse_error``        ``DESC_ILLEGAL``, ``CHAN_EARLY``, ``CHAN_LONG``,
+                                                         ``SAMPLE_EARLY``, ``SAMPLE_LONG``, ``SAMPLE_MISSING``,
+                                                         ``INV_FAILED``, ``LAYER_DROPPED``, ``SATURATED`` and
+                                                         ``SAMPLE_OLD``
+   Sample pairing               ``cg_mmse_pairing``      Packet in order, older packet dropped, newer packet
+                                                         closing the expected set
+   Apply stalls                 ``cg_mmse_stall``        Weights, input, output
+   Output saturation            ``cg_mmse_saturation``   Mode x real or imaginary component x 0x7FFF or 0x8000
+   Dropped layers               ``cg_mmse_dropped``      A set with a dropped layer, in each mode
+   S2 = 0                       ``cg_mmse_s2_zero``      Mode x ``S2`` of +0 or -0
+   Register accesses            ``cg_mmse_register``     Each of the 13 registers and an unmapped offset x read,
+                                                         write with every strobe, write with a partial strobe
+   Register responses           ``cg_mmse_response``     Read, write and partial-strobe write x OKAY, SLVERR,
+                                                         DECERR
+   ============================ ======================== ==========================================================
+
+MMSE_KNOWN
+
+6 Not yet run
 =============
 
-Code coverage, the formal proofs and a gate-level run of the block are not
-yet in place. The inversion smoke testbench
+The formal proofs and a gate-level run of the block are not yet in place.
+The inversion smoke testbench
 (``test-mmse-inv-smoke``) runs by hand only, because ``test-mmse-inv`` covers
 the same cases against the model. ``make lint`` checks that the committed
 micro-op table matches its generator.

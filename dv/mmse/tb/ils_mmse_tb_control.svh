@@ -337,6 +337,7 @@ class test_registers extends ils_mmse_tb_test;
     foreach (offsets[index]) begin
       env.reg_expect(offsets[index], 0, $sformatf("unmapped 0x%03x", offsets[index]), RESP_DECERR);
       env.reg_write(offsets[index], rng.next32(), RESP_DECERR);
+      env.reg_write(offsets[index], rng.next32(), RESP_DECERR, 4'(rng.range(0, 14)));
     end
     env.reg_expect(REG_CONTROL, 0, "CONTROL after unmapped writes");
     env.reg_expect(REG_IRQ_ENABLE, 0, "IRQ_ENABLE after unmapped writes");

@@ -166,9 +166,11 @@ endclass
 // Long sets
 // ---------------------------------------------------------------------------
 
-// A set of 4,096 REs in each mode, each followed by sets of 144 and 288 REs
-// of both modes. The short sets queue behind the long one, so each mode
-// pair meets with the next weights ready early.
+// A set of 4,096 REs in each mode, followed by sets of 400 REs in each
+// pair of modes. The sets behind the long one have their weights written
+// while it runs, and 400 REs outlast the weight stage's 1,024 cycles, so
+// each mode pair meets with the next weights ready early. Sets of 144, 200
+// and 288 REs close each mode.
 class test_long_sets extends ils_mmse_tb_test;
   function new(string name, bit [63:0] seed, ils_mmse_tb_env env);
     super.new(name, seed, env);
@@ -186,10 +188,13 @@ class test_long_sets extends ils_mmse_tb_test;
     env.set_traffic(0, 0);
     for (int mode = 0; mode < 2; mode++) begin
       send(mode[0], 4096);
-      send(1'b0, 144);
-      send(1'b1, 144);
-      send(1'b1, 288);
-      send(1'b0, 288);
+      send(1'b0, 400);
+      send(1'b1, 400);
+      send(1'b1, 400);
+      send(1'b0, 400);
+      send(mode[0], 144);
+      send(mode[0], 200);
+      send(mode[0], 288);
       env.finish($sformatf("%s: %s", name, pick(mode[0], "precoding", "detection")));
     end
   endtask

@@ -27,14 +27,17 @@ MMSE_TB_COVERAGE := $(MMSE_TB_DIR)/ils_mmse_tb_coverage.sv
 MMSE_TB_COVERAGE_FLAGS = $(if $(COVERAGE_ON),$(COVERAGE_VFLAGS) +define+ILS_MMSE_TB_COVERAGE)
 MMSE_TB_RTL      = $(filter %.sv,$(shell cat $(MMSE_TB_RTL_F) $(MMSE_TB_CHECK_F) 2>/dev/null))
 
+# Code that runs once (constructors, settle code and the coverage point
+# tables) is compiled without optimization. At -O1 the settle code of the
+# coverage model alone took over half an hour to compile.
 MMSE_TB_VFLAGS := \
   --binary --timing --assert \
   --top-module ils_mmse_tb_top \
   --timescale 1ns/1ps \
   --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style \
-  -j 2 -CFLAGS -O1 \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
+  -j 2 \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
   -I$(MMSE_TB_DIR)
 
 # =============================================================================
