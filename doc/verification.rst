@@ -181,6 +181,11 @@ figure is below its minimum, or when a cover point of the test plan is not
 hit and not listed as known. CI runs ``make test COVERAGE=1`` followed by
 ``make coverage``, so every test runs once.
 
+The figures and bins in this document are those of the core's runs,
+checked by ``make coverage-core``. The runs of the MMSE block are checked
+separately by ``make coverage-mmse`` (Ilsan-MMSE Verification, section 4),
+and ``make coverage`` runs both checks and fails when either fails.
+
 Line points are kept out of testbench code, while covergroups in the
 testbench are recorded. The reference model checks (``test-model``,
 ``test-kernel-model`` and ``test-stream-model``) run no RTL and are built

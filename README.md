@@ -65,7 +65,8 @@ make lint           # Verilator -Wall and slang on the large, small and two-lane
                     # and the MMSE block, on the design alone and with the bound checkers
 make elab           # Yosys elaboration with latch, loop and driver checks
 make test           # unit and top-level tests (COVERAGE=1 adds coverage collection)
-make coverage       # merged line, branch and test-plan coverage of rtl/
+make coverage       # merged line, branch and test-plan coverage of rtl/, core and MMSE block
+                    # checked separately (coverage-core, coverage-mmse)
 make formal         # SymbiYosys proofs on the two-lane build
 make mutants        # the whole planted-fault table
 make mutants-units  # the rows of the units with their own testbenches
@@ -332,7 +333,7 @@ known data corruption or a hang.
 
 The MMSE detector and precoder is not released. Every unit is in RTL and
 the block runs end to end at the top level in both modes, but its layout,
-code coverage, formal proofs and gate-level run are not yet done.
+formal proofs and gate-level run are not yet done.
 
 ## Known issues
 
@@ -358,7 +359,7 @@ or a feature not yet built.
   (`formal-axi-arb_grant`).
 - Area: one lane is about 219,000 cells after synthesis, 138,000 of them in
   the 24 FMAs of its two complex MAC slots.
-- MMSE block: no layout, code coverage, formal proof or gate-level run yet.
+- MMSE block: no layout, formal proof or gate-level run yet.
   Synthesis and timing figures come from each unit synthesized alone. The
   whole-block run (`make synth-timing-mmse`), which also times the paths
   between units, has not finished in a session.
@@ -368,7 +369,6 @@ or a feature not yet built.
   (about five minutes of Yosys) and the build of its top-level testbench
   are the longest single jobs, and the whole run is expected to exceed the
   half-hour aim on an idle machine.
-  `make coverage` and its figures cover the core's RTL only.
 - MMSE block: `s_axis_chan_tready` is decoded from the ingress state,
   ENABLE and the free-slot flag rather than driven by one flop. It has no
   path from an input port.
