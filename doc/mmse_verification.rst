@@ -191,9 +191,54 @@ which has the format of the core's list. The exclusions are given below.
                            only on a design fault.
    ``rtl/ils_sfu_seed.sv`` Generated constant table, compared entry by entry with its
                            generator by the core's ``test-sfu``
+   ``ils_mmse_gram.sv``    Constant function that builds the entry table parameter. It is
+   lines 75 to 88          evaluated at elaboration and never runs in simulation.
+   ``ils_mmse_chan.sv``    Default arms of the case statements on the two-bit ingress state,
+   lines 79 and 127        whose four values all have arms of their own
+   ``ils_sfu_unpack.sv``   Binary16 arm of the operand unpack. The inversion unit ties the
+   lines 32 to 38          binary16 select of its reciprocal unit low.
    ======================= ==================================================================
 
-MMSE_FIGURES
+No exclusion is placed in the inversion files (``ils_mmse_inv*``) or in the
+apply array, because their storage and multipliers are being rewritten and
+their figures will be measured again.
+
+4.3 Figures
+-----------
+
+The figures below were measured with ``make coverage-mmse`` on the data of
+``make test-mmse-chan test-mmse-gram test-mmse-weight test-mmse-apply
+test-mmse-inv test-mmse-csr test-mmse-top test-mmse-perf COVERAGE=1``.
+
+.. table:: MMSE code coverage
+
+   ======== ============ ========= ========
+   Figure   Points       Hit       Result
+   ======== ============ ========= ========
+   Lines    2,443        2,402     98.32 %
+   Branches 662          651       98.34 %
+   ======== ============ ========= ========
+
+Every file reaches 100 % of its lines and branches except the four below.
+
+.. table:: Code not hit
+
+   ========================= ============ ============= ==============================================
+   File                      Lines hit    Branches hit  Code not hit
+   ========================= ============ ============= ==============================================
+   ``ils_mmse_inv_file.sv``  77 of 112    16 of 22      Constant functions that build the ownership
+                                                        tables, evaluated at elaboration only (lines 50
+                                                        to 100)
+   ``ils_mmse_inv_layer.sv`` 27 of 30     7 of 10       Three arms of the ordered compare: both values
+                                                        zero, signs that differ, both values negative
+   ``ils_sfu_round.sv``      49 of 52     14 of 14      Subnormal alignment of a reciprocal result
+   ``ils_sfu_newton.sv``     119 of 119   36 of 38      Binary16 arms of the infinity and NaN results
+   ========================= ============ ============= ==============================================
+
+The inversion files are left as they are until their rewrite is
+integrated. The reciprocal results of the block may well never be
+subnormal, because the pivots stay below 2^61, but this was not shown for
+every reciprocal operand, so those lines stay in the figures.
 
 5 Test plan
 ===========
@@ -251,7 +296,40 @@ The cover points and the covergroups that hit them are listed below.
                                                          DECERR
    ============================ ======================== ==========================================================
 
-MMSE_KNOWN
+5.3 Known bins
+--------------
+
+Three bins of ``cg_mmse_response`` cannot be hit, because the register map
+of the Ilsan-MMSE Interface Specification, section 9.1, never gives the
+response. They are listed as known in the MMSE exclusion list, as given
+below.
+
+.. table:: MMSE known bins
+
+   ===================================== ======================================================
+   Bin                                   Reason
+   ===================================== ======================================================
+   Read x SLVERR                         SLVERR is given only to a write with a partial strobe
+   Write x SLVERR                        A write with every strobe set answers OKAY or DECERR
+   Partial-strobe write x OKAY           A partial strobe answers SLVERR, or DECERR at an
+                                         unmapped offset
+   ===================================== ======================================================
+
+With the runs of 4.3, 195 of the 198 bins of the eleven covergroups were
+hit, and the other three are the known bins above.
+
+5.4 Tests for cover points
+--------------------------
+
+``long_sets`` was added for the RE count of 4,096, and it is the only test
+that hits an early pair of a detection set followed by a precoding set.
+``registers`` writes every register with a partial strobe and unmapped
+offsets with both kinds of strobe. The other bins are also hit by the tests
+of section 2.2. The late pairs are hit by ``random`` and most other tests,
+the early precoding pairs also by ``m1_precode`` and ``perf_slot``, an older
+and a newer sample packet by ``sample_seq``, every saturated component by
+``saturation`` and ``m5_extremes``, and dropped layers in both modes by
+``random`` and ``weak_layer``, among others.
 
 6 Not yet run
 =============

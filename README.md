@@ -290,6 +290,7 @@ those of the requirements.
 | Inversion, worst error of B and of the per-layer values against NumPy float64 (185 sets) | 2.9e-5 and 3.1e-5 | 1e-3 | `test-mmse-inv` |
 | Gram and weight stages, sets back to back | 577 and 1,024 cycles per set | 1,024 | `test-mmse-gram`, `test-mmse-weight` |
 | Outputs, info records and registers against the reference model | bit exact in all 20 tests | bit exact | `test-mmse-top` |
+| Line and branch coverage of the block's RTL, unit and top-level tests (`COVERAGE=1`) | 98.32 % of lines (2,443 points), 98.34 % of branches (662 points), 195 of 198 test-plan bins (3 listed as known) | 90 % each, every bin hit or known | `coverage-mmse` |
 | Planted faults of the block, rows m45 to m74 | 29 killed, m67 proved equivalent with eqy | every row killed or proved equivalent | `mutants` |
 
 ### Synthesis
@@ -369,6 +370,19 @@ or a feature not yet built.
   (about five minutes of Yosys) and the build of its top-level testbench
   are the longest single jobs, and the whole run is expected to exceed the
   half-hour aim on an idle machine.
+- MMSE coverage: 41 lines and 11 branches of the block are not hit and
+  not excluded. 35 lines and 6 branches are constant functions of
+  `ils_mmse_inv_file.sv` that run only at elaboration, three lines and three
+  branches are compare arms of `ils_mmse_inv_layer.sv`, three lines are the
+  subnormal alignment of `ils_sfu_round.sv` and two branches are binary16
+  results of `ils_sfu_newton.sv`. The inversion files are being rewritten,
+  so no exclusion was placed in them, and the subnormal reciprocal was not
+  shown to be unreachable. The three known bins are responses that the
+  register map never gives (Ilsan-MMSE Verification, section 5.3).
+- The core's coverage runs were not repeated after the coverage check was
+  split by block. `make coverage-core` runs the same check on the same
+  files as `make coverage` did before, and its figures above are from the
+  earlier run.
 - MMSE block: `s_axis_chan_tready` is decoded from the ingress state,
   ENABLE and the free-slot flag rather than driven by one flop. It has no
   path from an input port.
