@@ -161,6 +161,33 @@ below is not hit and not listed as known. The report in
 ``$(BUILD)/coverage/merged_mmse/report.txt`` gives the figures of each file
 and every line, branch and bin not hit.
 
+Each MMSE target was timed once with and once without coverage, on the
+shared eight-core machine at a load average between 3 and 20, with two
+jobs per build and two top-level runs at a time. The times below include
+the unit lint, the build and every run of the target. CPU time is user
+plus system time.
+
+.. table:: Time of the MMSE targets
+
+   ==================== ============ ============ ============ ============
+   Target               Wall, plain  Wall, cover  CPU, plain   CPU, cover
+   ==================== ============ ============ ============ ============
+   ``test-mmse-top``    309 s        516 s        571 s        853 s
+   ``test-mmse-perf``   62 s         106 s        83 s         143 s
+   ``test-mmse-chan``   29 s         35 s         54 s         65 s
+   ``test-mmse-gram``   66 s         113 s        121 s        192 s
+   ``test-mmse-weight`` 31 s         54 s         58 s         101 s
+   ``test-mmse-apply``  59 s         APPLY_WALL   97 s         APPLY_CPU
+   ``test-mmse-inv``    98 s         218 s        156 s        322 s
+   ``test-mmse-csr``    27 s         41 s         50 s         62 s
+   ==================== ============ ============ ============ ============
+
+``test-mmse-perf`` reuses the build of ``test-mmse-top``, so its times are
+those of its four runs. The top-level build compiles its run-once code
+(constructors, settle code and coverage point tables) without optimization,
+as the core's builds do. At ``-O1`` that code of the coverage model had not
+finished compiling after 28 minutes, and at ``-O0`` it compiled in 51 s.
+
 4.2 Code coverage
 -----------------
 

@@ -613,7 +613,7 @@ package ils_mmse_model_pkg;
 
   class ils_mmse_model_cover;
     static int unsigned pairing   [3];
-    static int unsigned saturation[2] [2] [2];
+    static int unsigned saturation[2] [2][2];
   endclass
 
   class ils_mmse_model_set;
