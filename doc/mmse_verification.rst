@@ -177,16 +177,19 @@ plus system time.
    ``test-mmse-chan``   29 s         35 s         54 s         65 s
    ``test-mmse-gram``   66 s         113 s        121 s        192 s
    ``test-mmse-weight`` 31 s         54 s         58 s         101 s
-   ``test-mmse-apply``  59 s         APPLY_WALL   97 s         APPLY_CPU
+   ``test-mmse-apply``  59 s         71 s         97 s         118 s
    ``test-mmse-inv``    98 s         218 s        156 s        322 s
    ``test-mmse-csr``    27 s         41 s         50 s         62 s
    ==================== ============ ============ ============ ============
 
 ``test-mmse-perf`` reuses the build of ``test-mmse-top``, so its times are
-those of its four runs. The top-level build compiles its run-once code
-(constructors, settle code and coverage point tables) without optimization,
-as the core's builds do. At ``-O1`` that code of the coverage model had not
-finished compiling after 28 minutes, and at ``-O0`` it compiled in 51 s.
+those of its four runs. The top-level and apply builds compile their
+run-once code (constructors, settle code and coverage point tables) without
+optimization, as the core's builds do. At ``-O1`` that code of the
+top-level coverage model had not finished compiling after 28 minutes, and
+that of the apply coverage model after 17 minutes. At ``-O0`` they compiled
+in 51 s and within the 71 s above. The plain apply time was taken before
+this change, with every file at ``-O1``.
 
 4.2 Code coverage
 -----------------

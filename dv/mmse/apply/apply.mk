@@ -18,10 +18,13 @@ APPLY_TB      := dv/mmse/apply/ils_mmse_apply_tb_pkg.sv \
                  dv/mmse/apply/ils_mmse_apply_tb.sv
 APPLY_VLT     := dv/mmse/apply/lint.vlt
 
+# Run-once code is compiled without optimization. At -O1 the settle code of
+# the coverage model took over 17 minutes to compile.
 APPLY_VFLAGS  := --binary --timing --assert -Wall \
                  --x-assign unique --x-initial unique \
                  --top-module ils_mmse_apply_tb -o Vils_mmse_apply_tb \
-                 --build-jobs 2 -CFLAGS -O1
+                 --build-jobs 2 \
+                 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 .PHONY: test-mmse-apply lint-mmse-apply
 

@@ -370,10 +370,10 @@ or a feature not yet built.
   (about five minutes of Yosys) and the build of its top-level testbench
   are the longest single jobs, and the whole run is expected to exceed the
   half-hour aim on an idle machine.
-- MMSE coverage time: with coverage seven of the MMSE test targets took
-  1,082 s of wall-clock time and 1,738 s of CPU time when run one after
-  another, against 621 s and 1,093 s without (the apply unit is left out of
-  both sums, see the Ilsan-MMSE Verification, section 4.1). The longest of them,
+- MMSE coverage time: with coverage the eight MMSE test targets that
+  collect it took 1,153 s of wall-clock time and 1,857 s of CPU time when
+  run one after another, against 680 s and 1,190 s without (Ilsan-MMSE
+  Verification, section 4.1). The longest of them,
   `test-mmse-top`, grew from 309 s to 516 s. These were measured target by
   target on a shared machine, and `make test COVERAGE=1` as a whole was not
   timed, so its share of the half-hour aim is not known.
