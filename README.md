@@ -289,7 +289,7 @@ those of the requirements.
 | Inversion, sets back to back | 572 cycles per set | 1,024 | `test-mmse-inv` |
 | Inversion, worst error of B and of the per-layer values against NumPy float64 (185 sets) | 2.9e-5 and 3.1e-5 | 1e-3 | `test-mmse-inv` |
 | Gram and weight stages, sets back to back | 577 and 1,024 cycles per set | 1,024 | `test-mmse-gram`, `test-mmse-weight` |
-| Outputs, info records and registers against the reference model | bit exact in all 20 tests | bit exact | `test-mmse-top` |
+| Outputs, info records and registers against the reference model | bit exact in all 21 tests | bit exact | `test-mmse-top` |
 | Line and branch coverage of the block's RTL, unit and top-level tests (`COVERAGE=1`) | 98.32 % of lines (2,443 points), 98.34 % of branches (662 points), 195 of 198 test-plan bins (3 listed as known) | 90 % each, every bin hit or known | `coverage-mmse` |
 | Planted faults of the block, rows m45 to m74 | 29 killed, m67 proved equivalent with eqy | every row killed or proved equivalent | `mutants` |
 
