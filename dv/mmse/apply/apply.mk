@@ -2,7 +2,7 @@
 # apply.mk : Apply unit test and lint targets
 # =============================================================================
 
-APPLY_BUILD   := $(BUILD)/mmse_apply
+APPLY_BUILD   := $(BUILD)/mmse_apply$(if $(filter 1,$(COVERAGE)),_coverage)
 APPLY_SEED    ?= 1
 
 APPLY_RTL     := rtl/ils_mmse_pkg.sv \
@@ -19,10 +19,13 @@ APPLY_TB      := dv/mmse/apply/ils_mmse_apply_tb_pkg.sv \
                  dv/mmse/apply/ils_mmse_apply_tb.sv
 APPLY_VLT     := dv/mmse/apply/lint.vlt
 
+# Run-once code is compiled without optimization. At -O1 the settle code of
+# the coverage model took over 17 minutes to compile.
 APPLY_VFLAGS  := --binary --timing --assert -Wall \
                  --x-assign unique --x-initial unique \
                  --top-module ils_mmse_apply_tb -o Vils_mmse_apply_tb \
-                 --build-jobs 2 -CFLAGS -O1
+                 --build-jobs 2 \
+                 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # A planted fault that ties a port leaves a signal unused, and a lint warning
 # is no kill, so a planted-fault run keeps building past warnings.
@@ -45,12 +48,12 @@ lint-mmse-apply:
 # failure is no kill.
 test-mmse-apply: $(if $(MUTANT),,lint-mmse-apply)
 	@mkdir -p $(APPLY_BUILD)
-	@$(VERILATOR) $(APPLY_VFLAGS) -Mdir $(APPLY_BUILD)/obj $(APPLY_VLT) \
+	@$(VERILATOR) $(APPLY_VFLAGS) $(COVERAGE_VFLAGS) -Mdir $(APPLY_BUILD)/obj $(APPLY_VLT) \
 	  $(APPLY_RTL) $(APPLY_CHECKER) $(APPLY_TB) > $(APPLY_BUILD)/build.log 2>&1 \
 	  || { tail -n 40 $(APPLY_BUILD)/build.log; echo "test-mmse-apply: 0 passed, 1 failed"; exit 1; }
 	@status=0; \
 	$(APPLY_BUILD)/obj/Vils_mmse_apply_tb +seed=$(APPLY_SEED) +verilator+rand+reset+2 \
-	  +verilator+seed+$(APPLY_SEED) > $(APPLY_BUILD)/sim.log 2>&1 || status=$$?; \
+	  +verilator+seed+$(APPLY_SEED) $(call coverage_file,mmse_apply) > $(APPLY_BUILD)/sim.log 2>&1 || status=$$?; \
 	grep -E '^FAIL|^  (got|expected)|Error|Assertion|^phase |^ties ' $(APPLY_BUILD)/sim.log | head -n 60; \
 	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(APPLY_BUILD)/sim.log | tail -n 1); \
 	passed=$$(echo "$$summary" | sed -n 's/^\([0-9]*\) passed.*/\1/p'); \

@@ -65,7 +65,8 @@ make lint           # Verilator -Wall and slang on the large, small and two-lane
                     # and the MMSE block, on the design alone and with the bound checkers
 make elab           # Yosys elaboration with latch, loop and driver checks
 make test           # unit and top-level tests (COVERAGE=1 adds coverage collection)
-make coverage       # merged line, branch and test-plan coverage of rtl/
+make coverage       # merged line, branch and test-plan coverage of rtl/, core and MMSE block
+                    # checked separately (coverage-core, coverage-mmse)
 make formal         # SymbiYosys proofs: the core on the two-lane build, the MMSE slots, registers and apply unit
 make mutants        # the whole planted-fault table
 make mutants-units  # the rows of the units with their own testbenches
@@ -296,13 +297,14 @@ those of the requirements.
 | Inversion, sets back to back | 694 cycles per set | 1,024 | `test-mmse-inv` |
 | Inversion, worst error of B and of the per-layer values against NumPy float64 (195 sets) | 2.9e-5 and 3.1e-5 | 1e-3 | `test-mmse-inv` |
 | Gram and weight stages, sets back to back | 577 and 1,024 cycles per set | 1,024 | `test-mmse-gram`, `test-mmse-weight` |
-| Outputs, info records and registers against the reference model | bit exact in all 20 tests | bit exact | `test-mmse-top` |
+| Outputs, info records and registers against the reference model | bit exact in all 21 tests | bit exact | `test-mmse-top` |
 | Channel buffer slots: one owner at a time, only the owner addresses a slot, every slot taken passed to Gram once and free again after its release | proved, unbounded (1-induction, smtbmc yices), 4 s | proved | `formal-mmse-stream-slot` |
 | AXI4-Lite register port: every request answered once, in order, with its OKAY, SLVERR or DECERR response, writes within 2 cycles and reads within 1 cycle of the master being ready | proved, unbounded (abc pdr), 3 s | proved | `formal-mmse-stream-csr` |
-| Planted faults of the block, rows m45 to m82 | 37 killed, m67 proved equivalent with eqy | every row killed or proved equivalent | `mutants` |
 | Apply banks: writes and commits only into a free bank, swaps only onto a committed bank after the last weight read of the set, every read from its own set's bank | proved, unbounded (2-induction, smtbmc yices), one array row, well-framed sets of 1 to 3 REs | proved | `formal-mmse-apply-bank` |
 | Apply beats: four input beats per output beat in detection, one per four in precoding, TLAST on each set's last beat, each record after its set's last beat and in set order, free TREADY | bounded, 24 cycles from reset (smtbmc bitwuzla), same configuration | proved | `formal-mmse-apply-beats` |
 | Apply proof covers: precoding bank hand-over, sets back to back, full output FIFO, records held by backpressure | every cover reached within 40 cycles | reached | `formal-mmse-apply-cover` |
+| Line and branch coverage of the block's RTL, unit and top-level tests (`COVERAGE=1`) | 98.32 % of lines (2,443 points), 98.34 % of branches (662 points), 195 of 198 test-plan bins (3 listed as known) | 90 % each, every bin hit or known | `coverage-mmse` |
+| Planted faults of the block, rows m45 to m82 | 37 killed, m67 proved equivalent with eqy | every row killed or proved equivalent | `mutants` |
 
 ### Synthesis
 
@@ -365,8 +367,10 @@ known data corruption or a hang.
 
 The MMSE detector and precoder is not released. Every unit is in RTL and
 the block runs end to end at the top level in both modes, but its layout,
-code coverage and gate-level run are not yet done, and its Gram unit,
-inversion and weight stage have no formal proofs.
+code coverage of its inversion and apply files is measured on the RTL
+before their last changes only, its layout and gate-level run are not
+yet done, and its Gram unit, inversion and weight stage have no formal
+proofs.
 
 ## Known issues
 
@@ -392,9 +396,9 @@ or a feature not yet built.
   (`formal-axi-arb_grant`).
 - Area: one lane is about 219,000 cells after synthesis, 138,000 of them in
   the 24 FMAs of its two complex MAC slots.
-- MMSE block: no layout of the larger units, no code coverage and no
-  gate-level run yet, and no formal proofs of the Gram unit, the inversion
-  or the weight stage.
+- MMSE block: no layout of the larger units and no gate-level run yet,
+  and no formal proofs of the Gram unit, the inversion or the weight
+  stage.
   Synthesis and timing figures come from each unit synthesized alone. The
   whole-block run (`make synth-timing-mmse`), which also times the paths
   between units, has not finished in a session.
@@ -421,7 +425,26 @@ or a feature not yet built.
   there.
   The elaboration of the MMSE block (about five minutes of Yosys) remains
   the longest single job of lint and elab.
-  `make coverage` and its figures cover the core's RTL only.
+- MMSE coverage time: with coverage the eight MMSE test targets that
+  collect it took 1,153 s of wall-clock time and 1,857 s of CPU time when
+  run one after another, against 680 s and 1,190 s without (Ilsan-MMSE
+  Verification, section 5.1). The longest of them,
+  `test-mmse-top`, grew from 309 s to 516 s. These were measured target by
+  target on a shared machine, and `make test COVERAGE=1` as a whole was not
+  timed, so its share of the half-hour aim is not known.
+- MMSE coverage: 41 lines and 11 branches of the block are not hit and
+  not excluded. 35 lines and 6 branches are constant functions of
+  `ils_mmse_inv_file.sv` that run only at elaboration, three lines and three
+  branches are compare arms of `ils_mmse_inv_layer.sv`, three lines are the
+  subnormal alignment of `ils_sfu_round.sv` and two branches are binary16
+  results of `ils_sfu_newton.sv`. The inversion files are being rewritten,
+  so no exclusion was placed in them, and the subnormal reciprocal was not
+  shown to be unreachable. The three known bins are responses that the
+  register map never gives (Ilsan-MMSE Verification, section 6.3).
+- The core's coverage runs were not repeated after the coverage check was
+  split by block. `make coverage-core` runs the same check on the same
+  files as `make coverage` did before, and its figures above are from the
+  earlier run.
 - MMSE block: `s_axis_chan_tready` is decoded from the ingress state,
   ENABLE and the free-slot flag rather than driven by one flop. It has no
   path from an input port.
