@@ -183,7 +183,7 @@ hit and not listed as known. CI runs ``make test COVERAGE=1`` followed by
 
 The figures and bins in this document are those of the core's runs,
 checked by ``make coverage-core``. The runs of the MMSE block are checked
-separately by ``make coverage-mmse`` (Ilsan-MMSE Verification, section 4),
+separately by ``make coverage-mmse`` (Ilsan-MMSE Verification, section 5),
 and ``make coverage`` runs both checks and fails when either fails.
 
 Line points are kept out of testbench code, while covergroups in the
