@@ -71,7 +71,7 @@ UNITS = {
     "mmse_chan": ("test-mmse-chan", ["ils_mmse_chan", "ils_mmse_hbuf"]),
     "mmse_gram": ("test-mmse-gram", ["ils_mmse_gram", "ils_mmse_gram_convert"]),
     "mmse_inv": ("test-mmse-inv", ["ils_mmse_inv", "ils_mmse_inv_file", "ils_mmse_inv_lane",
-                                   "ils_mmse_inv_layer", "ils_mmse_inv_bbuf"]),
+                                   "ils_mmse_inv_layer", "ils_mmse_inv_bbuf", "ils_ram_rf"]),
     "mmse_inv_table": ("test-mmse-inv", ["ils_mmse_inv_table"]),
     "mmse_weight": ("test-mmse-weight", ["ils_mmse_weight", "ils_mmse_weight_convert",
                                          "ils_mmse_weight_product", "ils_mmse_weight_write"]),
