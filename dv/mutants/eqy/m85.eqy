@@ -25,8 +25,10 @@ opt_clean
 [match ils_mmse_inv_file]
 gold-nomatch cb_waddr*
 gold-nomatch *u_macro.waddr_in
+gold-nomatch *u_cb.waddr
 gate-nomatch cb_waddr*
 gate-nomatch *u_macro.waddr_in
+gate-nomatch *u_cb.waddr
 
 [collect ils_mmse_inv_file]
 join *
