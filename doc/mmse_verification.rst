@@ -123,17 +123,22 @@ it no edge in simulation.
 3 Planted faults
 ================
 
-Rows m45 to m82 of the planted-fault table are the block's 38 faults, drawn
-by ``dv/mutants/draw_mutants.py`` in two draws. The first (m45 to m74) spans
+Rows m45 to m91 of the planted-fault table are the block's 46 faults, drawn
+by ``dv/mutants/draw_mutants.py`` in three draws. The first (m45 to m74) spans
 the six units and has 15 control rows. The second (m75 to m82) was drawn with
 ``--module`` for the modules that had no row: the top level, the channel
 buffer, the sample skid, the apply and weight unit tops and the Gram
 conversion, and four of its rows are control rows. Rows m53 and m74 moved
 unchanged with the conversion from ``ils_mmse_gram`` into
-``ils_mmse_gram_convert``. The inversion lane and layer modules
-(``ils_mmse_inv_lane``, ``ils_mmse_inv_layer``) and the generated schedule
-table have no rows yet, because the inversion unit is being reworked and its
-rows are drawn once that is in.
+``ils_mmse_gram_convert``. m69 left the table because its line is gone from
+``ils_mmse_inv_file`` after the inversion storage was moved into banked
+register files. The third draw (m83 to m91) was drawn with ``--module`` for
+the new storage and its address logic (``ils_mmse_inv_file``,
+``ils_mmse_inv_bbuf``, ``ils_ram_rf`` and ``ils_mmse_inv``) and for the
+inversion lane and layer, which had no row, and four of its rows are control
+rows. ``ils_ram_rf`` belongs to the inversion unit in the draw, and only its
+simulation model is drawn from, because the draw skips synthesis-only
+branches. The generated schedule table is a unit of its own and has no rows.
 
 The target column names the make target of the shortest test that kills the
 row. A selection may follow it after ``@``, separated by commas, and the
@@ -147,19 +152,41 @@ lint that some unit targets run first and builds the unit testbenches past
 warnings, because a lint failure is no kill. ``make mutants`` runs the rows
 with the core's rows.
 
-Of the 38 rows, 37 are killed. Two of them (m46 and m49) stop a pipeline
+Of the 46 rows, 44 are killed and one is proved equivalent. Two of them (m46 and m49) stop a pipeline
 valid and are caught by the run watchdogs of the weight and Gram
 testbenches. m67 changes the reset value of the ingress row counter, which
 is read only after a descriptor has cleared it, and the eqy proof
 ``dv/mutants/eqy/m67.eqy`` shows the changed unit equivalent at its ports.
+m85 changes the write address of an entry bank in cycles when its write
+enable is low, and the inversion testbench passes with it. The
+register-file macro ignores the address then. The eqy proof
+``dv/mutants/eqy/m85.eqy`` replaces the macro with a stand-in that registers
+the address and data only while the enable is high, but it has not yet
+closed, so m85 is an open survivor.
 
-The rows of the second draw are listed below with the check that killed each
-one. Times are wall-clock seconds on a shared machine. A unit row's time
-covers the testbench build and the run, and a top-level row's time covers
-the selected test alone on a testbench already built with the fault (each of
-those builds took 458 to 768 s).
+The inversion rows of the first draw that remain (m48, m55, m62, m72 and
+m73) were run again on the banked storage. The runner found each text at
+its new line in ``ils_mmse_inv``, and all five are killed, as listed below.
 
-.. table:: Rows of the second draw
+.. table:: Inversion rows of the first draw on the banked storage
+
+   === ===== ======== =================================================
+   Row Line  Time (s) Killed by
+   === ===== ======== =================================================
+   m48 79    103      set 0100, entry B(0,0) differs from the model
+   m55 94    99       assertion ``a_sets_count``
+   m62 73    95       set 0101, entry B(0,0) differs from the model
+   m72 531   94       assertion ``a_out_dropped_status``
+   m73 535   89       assertion ``a_sets_count``
+   === ===== ======== =================================================
+
+The rows of the second and third draws are listed below with the check that
+killed each one. Times are wall-clock seconds on a shared machine. A unit
+row's time covers the testbench build and the run, and a top-level row's
+time covers the selected test alone on a testbench already built with the
+fault (each of those builds took 458 to 768 s).
+
+.. table:: Rows of the second and third draws
 
    === ========================= ======== =============================== ======== ==============================================
    Row Module                    Kind     Target                          Time (s) Killed by
@@ -172,6 +199,15 @@ those builds took 458 to 768 s).
    m80 ``ils_mmse_gram_convert`` datapath ``test-mmse-gram@1``            164      first entry differs from the model
    m81 ``ils_mmse_apply``        datapath ``test-mmse-apply``             115      output beat differs from the reference
    m82 ``ils_mmse``              datapath ``test-mmse-top@random:4``      4        no transfer for 30,000 cycles
+   m83 ``ils_mmse_inv_lane``     datapath ``test-mmse-inv``               122      set 0100, entry B(0,0) differs from the model
+   m84 ``ils_mmse_inv``          control  ``test-mmse-inv``               88       assertion ``a_out_zero_failed``
+   m85 ``ils_mmse_inv_file``     datapath ``test-mmse-inv``               89       survives, eqy proof not closed
+   m86 ``ils_mmse_inv``          datapath ``test-mmse-inv``               90       set 0100, entry B(0,0) differs from the model
+   m87 ``ils_mmse_inv_lane``     control  ``test-mmse-inv``               105      assertion ``a_read_write_apart``
+   m88 ``ils_mmse_inv``          datapath ``test-mmse-inv``               125      set 0100, entry B(0,0) differs from the model
+   m89 ``ils_ram_rf``            control  ``test-mmse-inv``               122      set 0100, entry B(0,0) differs from the model
+   m90 ``ils_mmse_inv_bbuf``     control  ``test-mmse-inv``               133      set 0100, entry B(0,0) differs from the model
+   m91 ``ils_mmse_inv_layer``    datapath ``test-mmse-inv``               100      set 0100, set record differs from the model
    === ========================= ======== =============================== ======== ==============================================
 
 4 Formal proofs

@@ -298,7 +298,7 @@ those of the requirements.
 | Outputs, info records and registers against the reference model | bit exact in all 20 tests | bit exact | `test-mmse-top` |
 | Channel buffer slots: one owner at a time, only the owner addresses a slot, every slot taken passed to Gram once and free again after its release | proved, unbounded (1-induction, smtbmc yices), 4 s | proved | `formal-mmse-stream-slot` |
 | AXI4-Lite register port: every request answered once, in order, with its OKAY, SLVERR or DECERR response, writes within 2 cycles and reads within 1 cycle of the master being ready | proved, unbounded (abc pdr), 3 s | proved | `formal-mmse-stream-csr` |
-| Planted faults of the block, rows m45 to m82 | 37 killed, m67 proved equivalent with eqy | every row killed or proved equivalent | `mutants` |
+| Planted faults of the block, rows m45 to m91 (m69 removed) | 44 killed, m67 proved equivalent with eqy, m85 open (eqy proof not closed) | every row killed or proved equivalent | `mutants` |
 
 ### Synthesis
 
@@ -353,6 +353,10 @@ or a feature not yet built.
 - Planted faults: the waivers of m02 and m06 rest on argument, because
   their eqy proofs did not close, and they are the two waivers the table
   allows.
+- Planted faults: m85 (entry bank write address while the enable is low)
+  survives the inversion testbench, and its eqy proof has not closed.
+  The first run failed on write address nets that were matched between
+  the copies, and the run with those nets unmatched had not finished.
 - Layout and synthesis: each unit run assumes 30 % of the cycle outside
   the unit on every port (70 % on the fetch request to the program memory).
   Paths between units are timed only by `make synth-timing`, before
