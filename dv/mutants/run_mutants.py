@@ -495,7 +495,8 @@ def main():
                                     f"{seconds:.0f}", f"{cpu:.0f}", evidence]) + "\n")
             if result in ("killed", "equivalent"):
                 killed += 1
-            elif not row["waiver"].strip() or result not in ("survived", "timeout"):
+            elif (not row["waiver"].strip() or row["waiver"].startswith(PROOF_TAG)
+                  or result not in ("survived", "timeout")):
                 failed += 1
             else:
                 print(f"{row['id']} waived: {row['waiver']}")
