@@ -355,8 +355,9 @@ or a feature not yet built.
   allows.
 - Planted faults: m85 (entry bank write address while the enable is low)
   survives the inversion testbench, and its eqy proof has not closed.
-  The first run failed on write address nets that were matched between
-  the copies, and the run with those nets unmatched had not finished.
+  With the write address nets unmatched, the partitions of the stand-in's
+  address registers still fail, because they take the bank write enable
+  as a free matched input and lose its link to the address logic.
 - Layout and synthesis: each unit run assumes 30 % of the cycle outside
   the unit on every port (70 % on the fetch request to the program memory).
   Paths between units are timed only by `make synth-timing`, before
