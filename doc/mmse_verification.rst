@@ -158,7 +158,7 @@ lint that some unit targets run first and builds the unit testbenches past
 warnings, because a lint failure is no kill. ``make mutants`` runs the rows
 with the core's rows.
 
-Of the 46 rows, 44 are killed and one is proved equivalent. Two of them (m46 and m49) stop a pipeline
+Of the 46 rows, 44 are killed and two are proved equivalent. Two of them (m46 and m49) stop a pipeline
 valid and are caught by the run watchdogs of the weight and Gram
 testbenches. m67 changes the reset value of the ingress row counter, which
 is read only after a descriptor has cleared it, and the eqy proof
@@ -167,8 +167,10 @@ m85 changes the write address of an entry bank in cycles when its write
 enable is low, and the inversion testbench passes with it. The
 register-file macro ignores the address then. The eqy proof
 ``dv/mutants/eqy/m85.eqy`` replaces the macro with a stand-in that registers
-the address and data only while the enable is high, but it has not yet
-closed, so m85 is an open survivor.
+the address and data only while the enable is high, and leaves the
+enables and write addresses unmatched so that each stand-in register is
+proved with its enable and address logic. The proof closes (3 minutes of
+wall-clock time at four jobs on a shared machine).
 
 The inversion rows of the first draw that remain (m48, m55, m62, m72 and
 m73) were run again on the banked storage. The runner found each text at
@@ -207,7 +209,7 @@ fault (each of those builds took 458 to 768 s).
    m82 ``ils_mmse``              datapath ``test-mmse-top@random:4``      4        no transfer for 30,000 cycles
    m83 ``ils_mmse_inv_lane``     datapath ``test-mmse-inv``               122      set 0100, entry B(0,0) differs from the model
    m84 ``ils_mmse_inv``          control  ``test-mmse-inv``               88       assertion ``a_out_zero_failed``
-   m85 ``ils_mmse_inv_file``     datapath ``test-mmse-inv``               89       survives, eqy proof not closed
+   m85 ``ils_mmse_inv_file``     datapath ``test-mmse-inv``               89       survives, proved equivalent by eqy
    m86 ``ils_mmse_inv``          datapath ``test-mmse-inv``               90       set 0100, entry B(0,0) differs from the model
    m87 ``ils_mmse_inv_lane``     control  ``test-mmse-inv``               105      assertion ``a_read_write_apart``
    m88 ``ils_mmse_inv``          datapath ``test-mmse-inv``               125      set 0100, entry B(0,0) differs from the model

@@ -21,12 +21,20 @@ prep -flatten -top ils_mmse_inv_file
 memory_map
 opt_clean
 
-# the bank write addresses differ while the enable is low
+# The bank write addresses differ while the enable is low. The enables stay
+# unmatched too, so that each stand-in register's partition keeps the enable
+# logic beside the address logic instead of a free enable input.
 [match ils_mmse_inv_file]
 gold-nomatch cb_waddr*
+gold-nomatch cb_we*
+gold-nomatch *u_macro.wen_in
+gold-nomatch *u_cb.we
 gold-nomatch *u_macro.waddr_in
 gold-nomatch *u_cb.waddr
 gate-nomatch cb_waddr*
+gate-nomatch cb_we*
+gate-nomatch *u_macro.wen_in
+gate-nomatch *u_cb.we
 gate-nomatch *u_macro.waddr_in
 gate-nomatch *u_cb.waddr
 

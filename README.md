@@ -304,7 +304,7 @@ those of the requirements.
 | Apply beats: four input beats per output beat in detection, one per four in precoding, TLAST on each set's last beat, each record after its set's last beat and in set order, free TREADY | bounded, 24 cycles from reset (smtbmc bitwuzla), same configuration | proved | `formal-mmse-apply-beats` |
 | Apply proof covers: precoding bank hand-over, sets back to back, full output FIFO, records held by backpressure | every cover reached within 40 cycles | reached | `formal-mmse-apply-cover` |
 | Line and branch coverage of the block's RTL, unit and top-level tests (`COVERAGE=1`) | 98.32 % of lines (2,443 points), 98.34 % of branches (662 points), 195 of 198 test-plan bins (3 listed as known) | 90 % each, every bin hit or known | `coverage-mmse` |
-| Planted faults of the block, rows m45 to m91 (m69 removed) | 44 killed, m67 proved equivalent with eqy, m85 open (eqy proof not closed) | every row killed or proved equivalent | `mutants` |
+| Planted faults of the block, rows m45 to m91 (m69 removed) | 44 killed, m67 and m85 proved equivalent with eqy | every row killed or proved equivalent | `mutants` |
 
 ### Synthesis
 
@@ -380,11 +380,6 @@ or a feature not yet built.
 - Planted faults: the waivers of m02 and m06 rest on argument, because
   their eqy proofs did not close, and they are the two waivers the table
   allows.
-- Planted faults: m85 (entry bank write address while the enable is low)
-  survives the inversion testbench, and its eqy proof has not closed.
-  With the write address nets unmatched, the partitions of the stand-in's
-  address registers still fail, because they take the bank write enable
-  as a free matched input and lose its link to the address logic.
 - Layout and synthesis: each unit run assumes 30 % of the cycle outside
   the unit on every port (70 % on the fetch request to the program memory).
   Paths between units are timed only by `make synth-timing`, before
