@@ -5,7 +5,7 @@
 MMSE_TB_DIR     := dv/mmse/tb
 MMSE_TB_BUILD   := $(BUILD)/mmse_top$(if $(filter 1,$(COVERAGE)),_coverage)
 MMSE_TB_JOBS    ?= 2
-MMSE_TB_BUILD_JOBS ?= $(shell nproc)
+MMSE_TB_BUILD_JOBS ?= 4
 MMSE_TB_TIMEOUT ?= 900
 MMSE_ACCURACY   ?= dv/mmse/scripts/mmse_accuracy.py
 MMSE_TB_RTL_F   ?= rtl/ils_mmse.f
