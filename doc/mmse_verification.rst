@@ -682,39 +682,41 @@ their figures will be measured again.
 5.3 Figures
 -----------
 
-The figures below were measured with ``make coverage-mmse`` on the data of
-``make test-mmse-chan test-mmse-gram test-mmse-weight test-mmse-apply
-test-mmse-inv test-mmse-csr test-mmse-top test-mmse-perf COVERAGE=1``.
+The figures below were measured by ``.ci/run`` (``make test COVERAGE=1``
+and then ``make coverage``) on a clean clone of the tree with the banked
+inversion storage and the three-product apply array.
 
 .. table:: MMSE code coverage
 
    ======== ============ ========= ========
    Figure   Points       Hit       Result
    ======== ============ ========= ========
-   Lines    2,443        2,402     98.32 %
-   Branches 662          651       98.34 %
+   Lines    3,300        3,290     99.70 %
+   Branches 676          669       98.96 %
    ======== ============ ========= ========
 
-Every file reaches 100 % of its lines and branches except the four below.
+Every file reaches 100 % of its lines and branches except the six below.
 
 .. table:: Code not hit
 
    ========================= ============ ============= ==============================================
    File                      Lines hit    Branches hit  Code not hit
    ========================= ============ ============= ==============================================
-   ``ils_mmse_inv_file.sv``  77 of 112    16 of 22      Constant functions that build the ownership
-                                                        tables, evaluated at elaboration only (lines 50
-                                                        to 100)
+   ``ils_mmse_inv.sv``       198 of 199   78 of 78      Default arm of the output state
+   ``ils_mmse_inv_file.sv``  75 of 76     11 of 12      The per-layer return of the entry banks' word
+                                                        function
    ``ils_mmse_inv_layer.sv`` 27 of 30     7 of 10       Three arms of the ordered compare: both values
                                                         zero, signs that differ, both values negative
+   ``ils_ram_rf.sv``         17 of 19     5 of 6        Read of a word written at the same edge, which
+                                                        the schedule never makes
    ``ils_sfu_round.sv``      49 of 52     14 of 14      Subnormal alignment of a reciprocal result
    ``ils_sfu_newton.sv``     119 of 119   36 of 38      Binary16 arms of the infinity and NaN results
    ========================= ============ ============= ==============================================
 
-The inversion files are left as they are until their rewrite is
-integrated. The reciprocal results of the block may well never be
-subnormal, because the pivots stay below 2^61, but this was not shown for
-every reciprocal operand, so those lines stay in the figures.
+No exclusion is written for these lines yet. The reciprocal results of the
+block may well never be subnormal, because the pivots stay below 2^61, but
+this was not shown for every reciprocal operand, so those lines stay in the
+figures.
 
 6 Test plan
 ===========

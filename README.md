@@ -78,26 +78,28 @@ make test-gates     # gate-level run of the small build in Icarus
 ```
 
 The CI test command is `bash .ci/run`, which installs the Python packages
-and then starts four steps side by side: lint with elab, formal, `test
-COVERAGE=1` followed by coverage, and mutants. Each step writes its own log
-under `build/ci`. When every step has ended, the logs are printed in the
-order lint and elab, test, coverage, formal and mutants, each closed by the
-step's wall-clock and CPU time, and any failed step fails the run. The test step ends with a plain `N passed, M failed`
-line over its targets.
+and runs five steps one after another: lint with elab, `test COVERAGE=1`,
+coverage, formal and mutants. Each step writes its own log under
+`build/ci`. When every step has ended, the logs are printed in that order,
+each closed by the step's wall-clock and CPU time, and any failed step fails
+the run. The test step ends with a plain `N passed, M failed` line over its
+targets. A planted-fault row runs only the test that its table entry names
+(Ilsan-VDSP Verification, section 5).
 
-Before the MMSE block, when the steps still ran one after another, a full
-run on a clean clone with an empty HOME on an otherwise idle eight-core
-machine passed in 1,343 s, split as below. The run with the MMSE block and
-the side-by-side steps has not been timed on an idle machine (see the known
-issues).
+A run of the five steps side by side on an eight-core machine, beside a
+stopped synthesis that held 2.5 GB, came within 1 GB of the 23 GB memory
+limit, and three proofs ran out of time, so the steps run one after
+another. Their times on a clean clone of the
+current tree with an empty HOME, on an otherwise idle eight-core machine,
+are below, beside the run before the MMSE block.
 
-| Step (run one after another) | Time |
-|------|------|
-| `make -j8 lint elab` | 75 s |
-| `make test COVERAGE=1` | 396 s |
-| `make coverage` | 2 s |
-| `make -j4 formal` | 108 s |
-| `make mutants` | 760 s |
+| Step (run one after another) | Before the MMSE block | Current tree |
+|------|------|------|
+| `make -j8 lint elab` | 75 s | 133 s |
+| `make test COVERAGE=1` | 396 s | 1,135 s |
+| `make coverage` | 2 s | 9 s |
+| `make -j4 formal` | 108 s | FORMAL_S |
+| `make mutants` | 760 s | MUTANTS_S |
 
 The Ilsan-VDSP Verification document describes the tests, coverage, the
 test plan, the proofs, the planted faults and the gate-level run.
@@ -303,7 +305,7 @@ those of the requirements.
 | Apply banks: writes and commits only into a free bank, swaps only onto a committed bank after the last weight read of the set, every read from its own set's bank | proved, unbounded (2-induction, smtbmc yices), one array row, well-framed sets of 1 to 3 REs | proved | `formal-mmse-apply-bank` |
 | Apply beats: four input beats per output beat in detection, one per four in precoding, TLAST on each set's last beat, each record after its set's last beat and in set order, free TREADY | bounded, 24 cycles from reset (smtbmc bitwuzla), same configuration | proved | `formal-mmse-apply-beats` |
 | Apply proof covers: precoding bank hand-over, sets back to back, full output FIFO, records held by backpressure | every cover reached within 40 cycles | reached | `formal-mmse-apply-cover` |
-| Line and branch coverage of the block's RTL, unit and top-level tests (`COVERAGE=1`) | 98.32 % of lines (2,443 points), 98.34 % of branches (662 points), 195 of 198 test-plan bins (3 listed as known) | 90 % each, every bin hit or known | `coverage-mmse` |
+| Line and branch coverage of the block's RTL, unit and top-level tests (`COVERAGE=1`) | 99.70 % of lines (3,300 points), 98.96 % of branches (676 points), 195 of 198 test-plan bins (3 listed as known) | 90 % each, every bin hit or known | `coverage-mmse` |
 | Planted faults of the block, rows m45 to m91 (m69 removed) | 44 killed, m67 and m85 proved equivalent with eqy | every row killed or proved equivalent | `mutants` |
 
 ### Synthesis
@@ -365,12 +367,11 @@ is clean, the gate-level run passes and the full CI run passes. The known
 issues of the core below are open limits, and none is a missing feature, a
 known data corruption or a hang.
 
-The MMSE detector and precoder is not released. Every unit is in RTL and
-the block runs end to end at the top level in both modes, but its layout,
-code coverage of its inversion and apply files is measured on the RTL
-before their last changes only, its layout and gate-level run are not
-yet done, and its Gram unit, inversion and weight stage have no formal
-proofs.
+The MMSE detector and precoder is not released. Every unit is in RTL, the
+block runs end to end at the top level in both modes and meets its cycle,
+latency, accuracy and coverage targets, but the layout of its larger units
+and its gate-level run are not yet done, and its Gram unit, inversion and
+weight stage have no formal proofs.
 
 ## Known issues
 
@@ -398,10 +399,21 @@ or a feature not yet built.
   the 24 FMAs of its two complex MAC slots.
 - MMSE block: no layout of the larger units and no gate-level run yet,
   and no formal proofs of the Gram unit, the inversion or the weight
-  stage.
-  Synthesis and timing figures come from each unit synthesized alone. The
-  whole-block run (`make synth-timing-mmse`), which also times the paths
-  between units, has not finished in a session.
+  stage. Synthesis and timing figures come from each unit synthesized
+  alone. The whole-block run (`make synth-timing-mmse`), which also times
+  the paths between units, has not finished in a session. Its latest
+  attempt, on the current RTL, was ended by the memory limit after
+  90 minutes in technology mapping, while a CI run shared the machine.
+- MMSE layout: `ils_mmse_hbuf` stopped in clock tree synthesis with a hold
+  slack of -119.0 ps on the write data of its 64 x 256 macros after 2,666
+  hold buffers (`pnr UNIT=mmse_hbuf`, first attempt). The macro clock pins
+  sit later on the clock tree than the flops and ports that drive them, as
+  in design review findings 21 and M9, which is open for the inversion's
+  56 register-file macros as well.
+- MMSE inversion: the micro-op table is 652 bits per step (17,535 cells,
+  inside the unit's 462,677), against 432 bits before the banked storage,
+  because it now names the bank read ports. No field is derived from the
+  step number yet. B leaves the unit at one row per three cycles.
 - Formal, apply unit: the beat conservation proof is bounded at 24 cycles
   from reset, which spans two complete sets. An induction over the output
   FIFO, the array pipeline and the record queues was not decided by yices,
@@ -413,38 +425,19 @@ or a feature not yet built.
   sets of 1 to 3 REs. They are safety proofs:
   a commit ready held low while a set is active, which only slows the unit,
   passes the bank proof.
-- CI time with the MMSE block was measured only on a machine shared with a
-  synthesis run and equivalence proofs: `make -j8 lint elab` took 458 s and
-  `make test COVERAGE=1` 2,118 s there, with the steps run one after
-  another. The side-by-side run of `.ci/run` has not been timed as a whole.
-  The planted-fault rows of the core were timed one by one on a shared
-  machine (load average 15 to 28 on eight cores), with their CPU time, and
-  are listed in the Ilsan-VDSP Verification document, section 5.4. The MMSE
-  rows still run their whole unit target, and one fault-free run of each
-  MMSE unit target in the campaign's settings took 45 s to 145 s of CPU
-  there.
-  The elaboration of the MMSE block (about five minutes of Yosys) remains
-  the longest single job of lint and elab.
-- MMSE coverage time: with coverage the eight MMSE test targets that
-  collect it took 1,153 s of wall-clock time and 1,857 s of CPU time when
-  run one after another, against 680 s and 1,190 s without (Ilsan-MMSE
-  Verification, section 5.1). The longest of them,
-  `test-mmse-top`, grew from 309 s to 516 s. These were measured target by
-  target on a shared machine, and `make test COVERAGE=1` as a whole was not
-  timed, so its share of the half-hour aim is not known.
-- MMSE coverage: 41 lines and 11 branches of the block are not hit and
-  not excluded. 35 lines and 6 branches are constant functions of
-  `ils_mmse_inv_file.sv` that run only at elaboration, three lines and three
-  branches are compare arms of `ils_mmse_inv_layer.sv`, three lines are the
-  subnormal alignment of `ils_sfu_round.sv` and two branches are binary16
-  results of `ils_sfu_newton.sv`. The inversion files are being rewritten,
-  so no exclusion was placed in them, and the subnormal reciprocal was not
-  shown to be unreachable. The three known bins are responses that the
+- CI time: the serial run of the current tree takes CI_TOTAL on an idle
+  eight-core machine (table above), against the half-hour aim. The
+  side-by-side run that would have met it does not fit the machine's memory
+  and starves the proofs. A two-core machine was not measured.
+- MMSE coverage: 10 lines and 7 branches of the block are not hit and not
+  excluded (`make coverage`, report in `build/coverage/merged_mmse`): a
+  default arm of the inversion's output state, the register-file model's
+  read of a word written at the same edge (which the schedule never
+  makes), three compare arms of the layer logic, one return of the entry
+  banks' word function, the subnormal alignment of the reciprocal
+  rounding, and two binary16 branches of the reciprocal, which the
+  inversion never selects. No exclusion was written for them yet. The three known bins are responses that the
   register map never gives (Ilsan-MMSE Verification, section 6.3).
-- The core's coverage runs were not repeated after the coverage check was
-  split by block. `make coverage-core` runs the same check on the same
-  files as `make coverage` did before, and its figures above are from the
-  earlier run.
 - MMSE block: `s_axis_chan_tready` is decoded from the ingress state,
   ENABLE and the free-slot flag rather than driven by one flop. It has no
   path from an input port.
