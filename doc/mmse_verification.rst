@@ -703,8 +703,8 @@ Every file reaches 100 % of its lines and branches except the six below.
    File                      Lines hit    Branches hit  Code not hit
    ========================= ============ ============= ==============================================
    ``ils_mmse_inv.sv``       198 of 199   78 of 78      Default arm of the output state
-   ``ils_mmse_inv_file.sv``  75 of 76     11 of 12      The per-layer return of the entry banks' word
-                                                        function
+   ``ils_mmse_inv_file.sv``  75 of 76     11 of 12      One return of the entry banks' word function
+                                                        (line 60)
    ``ils_mmse_inv_layer.sv`` 27 of 30     7 of 10       Three arms of the ordered compare: both values
                                                         zero, signs that differ, both values negative
    ``ils_ram_rf.sv``         17 of 19     5 of 6        Read of a word written at the same edge, which
