@@ -98,7 +98,7 @@ are below, beside the run before the MMSE block.
 | `make -j8 lint elab` | 75 s | 133 s |
 | `make test COVERAGE=1` | 396 s | 1,135 s |
 | `make coverage` | 2 s | 9 s |
-| `make -j4 formal` | 108 s | FORMAL_S |
+| `make -j4 formal` | 108 s | 262 s |
 | `make mutants` | 760 s | MUTANTS_S |
 
 The Ilsan-VDSP Verification document describes the tests, coverage, the
