@@ -91,7 +91,9 @@ stopped synthesis that held 2.5 GB, came within 1 GB of the 23 GB memory
 limit, and three proofs ran out of time, so the steps run one after
 another. Their times on a clean clone of the
 current tree with an empty HOME, on an otherwise idle eight-core machine,
-are below, beside the run before the MMSE block.
+are below, beside the run before the MMSE block. The run was stopped
+during the planted-fault step, and every row that had finished by then was
+killed or proved equivalent.
 
 | Step (run one after another) | Before the MMSE block | Current tree |
 |------|------|------|
@@ -99,7 +101,7 @@ are below, beside the run before the MMSE block.
 | `make test COVERAGE=1` | 396 s | 1,135 s |
 | `make coverage` | 2 s | 9 s |
 | `make -j4 formal` | 108 s | 262 s |
-| `make mutants` | 760 s | MUTANTS_S |
+| `make mutants` | 760 s | not timed to the end, 65 of the 90 rows finished after 1,168 s |
 
 The Ilsan-VDSP Verification document describes the tests, coverage, the
 test plan, the proofs, the planted faults and the gate-level run.
@@ -425,8 +427,10 @@ or a feature not yet built.
   sets of 1 to 3 REs. They are safety proofs:
   a commit ready held low while a set is active, which only slows the unit,
   passes the bank proof.
-- CI time: the serial run of the current tree takes CI_TOTAL on an idle
-  eight-core machine (table above), against the half-hour aim. The
+- CI time: the serial run of the current tree took 1,539 s for its first
+  four steps and was still in the planted-fault step after a further
+  1,168 s on an idle eight-core machine (table above), so the whole run
+  takes more than 45 minutes, against the half-hour aim. The
   side-by-side run that would have met it does not fit the machine's memory
   and starves the proofs. A two-core machine was not measured.
 - MMSE coverage: 10 lines and 7 branches of the block are not hit and not
