@@ -730,16 +730,18 @@ output is high while any bit of IRQ_STATUS is set together with its enable
 bit. IRQ_STATUS.done is set on entry to DONE and IRQ_STATUS.fault on entry
 to FAULTED.
 
-Counters clear at START and count while the state is RUNNING, including the
-cycles in which the core drains after an ``END``. FAULT clears at START. CYCLES counts
-cycles, BUNDLES bundles issued and COMPUTE_OPS the compute-slot operations
-issued (zero, one or two per bundle). READ_BEATS and WRITE_BEATS count the
-handshakes of the AXI4 R and W channels, so READ_BEATS divided by CYCLES is
-the read-channel utilization of a run. In a cycle in which no bundle issues
-before the program has ended, exactly one stall counter counts, the first
-that applies in the order EMPTY, OPERAND, ORDER, MEMORY, SEMAPHORE. Counters
-are read from the registers loaded by the last SNAPSHOT write, so a 64-bit
-value and all counters together are consistent.
+Counters clear at START and count while the state is RUNNING. FAULT clears at
+START. CYCLES counts cycles, BUNDLES bundles issued and COMPUTE_OPS the
+compute-slot operations issued (zero, one or two per bundle). READ_BEATS and
+WRITE_BEATS count the handshakes of the AXI4 R and W channels, so READ_BEATS
+divided by CYCLES is the read-channel utilization of a run. In a cycle in
+which no bundle issues, exactly one stall counter counts, the first that
+applies in the order EMPTY, OPERAND, ORDER, MEMORY, SEMAPHORE, until issue
+stops at an ``END``, a fault, a HALT, a breakpoint or the bundle of a STEP.
+The cycle in which a fault is taken or a breakpoint halts, and the cycles in
+which the core drains after any of these, count in CYCLES and in no stall
+counter. Counters are read from the registers loaded by the last SNAPSHOT
+write, so a 64-bit value and all counters together are consistent.
 
 A host ``SEM_ADD`` or ``SEM_SUB`` and core updates in the same cycle all
 take effect. The exact sum is saturated to 0 to 0xFFFF, and saturation sets
