@@ -225,15 +225,19 @@ that applies to the bundle, is illegal.
 ``SWAIT`` stalls its bundle until semaphore ``sem`` holds at least ``count``
 and subtracts ``count`` when the bundle issues. ``SPOST`` adds ``count`` to
 the semaphore after the stores of its own and all earlier bundles are in the
-sub-banks, which is ``SEM_POST_DELAY`` (5) cycles after it issues. A count of
-zero has no effect. A core update that would take a semaphore above 0xFFFF
-saturates it at 0xFFFF and sets the semaphore error bit in ``STATUS``.
+sub-banks, which is ``SEM_POST_DELAY`` (5) cycles after it issues. A core
+update that would take a semaphore above 0xFFFF saturates it at 0xFFFF and
+sets the semaphore error bit in ``STATUS``.
 
 Core updates of one semaphore take effect in program order. A ``SWAIT``
-therefore also stalls while an earlier ``SPOST`` to the same semaphore has not
-yet taken effect, even when the count is already available. A program that
-posts and waits on one semaphore sees the same values, saturation included,
-as if every post took effect when its bundle issued.
+therefore also stalls while an earlier ``SPOST`` to the same semaphore has
+not yet taken effect, even when the count is already available. It sees the
+post from the sixth cycle after the ``SPOST`` issues, so a ``SWAIT`` in the
+next bundle stalls 5 cycles. A count of zero has no effect in ``SWAIT`` or
+``SPOST``, so such a ``SWAIT`` never stalls and such an ``SPOST`` never holds
+a ``SWAIT``. A program that posts and waits on one semaphore sees the same
+values, saturation included, as if every post took effect when its bundle
+issued.
 
 ``END`` stops issue when its bundle issues, unless a loop branches back at
 that bundle, in which case it has no effect on that pass. After it the core
