@@ -269,7 +269,9 @@ vector register in every lane, and stores write every lane's data memory.
 
 Bit 15 of the memory operations is zero. A 64-bit access ignores bit 0 of its
 lane address. A 32-bit access uses bit 0 to select the low (0) or high (1)
-half of the 64-bit word. ``LD32`` writes zero into bits [63:32].
+half of the 64-bit word. ``LD32`` writes zero into bits [63:32]. Loads and
+stores access data memory in program order, so a load sees the stores of
+every earlier bundle.
 
 5.2 Address generation
 ----------------------
@@ -372,7 +374,8 @@ through its own result path.
 For ``BCAST`` the lane is ``c[3:0]`` when ``sub[0]`` is 0 and bits [3:0] of
 scalar register ``c[3:0]`` when it is 1, in both cases taken modulo
 ``LANES``, and ``c[4]`` is zero. ``BFLY`` requires ``sub`` < log2(``LANES``).
-Any other opcode is illegal.
+Any other opcode, and a format that the ``fmt`` column does not list for the
+operation, make the bundle illegal.
 
 6.2 Operands and destinations
 -----------------------------
