@@ -618,15 +618,17 @@ write with more than one command bit set.
 
 ``STATUS`` reads RUNNING from a START, RESUME or STEP until the core has
 stopped and every operation in flight has completed. A breakpoint halts
-before the bundle at the breakpoint address issues, and the first bundle
-issued after a RESUME or STEP never triggers it. Only a bundle read from
-program memory can trigger a breakpoint, so a fetch past the last address
-never matches it and reports its fault. Program end and faults take
-priority over halt, step and breakpoint. Once an ``END`` bundle has issued or
-a fault has been taken, no further bundle issues, a pending halt or step is
-dropped and the state becomes DONE or FAULTED. A step onto an ``END`` bundle
-ends in DONE, and a step onto a faulting bundle ends in FAULTED. The fetch
-queue is kept across HALT and RESUME, so loop state survives.
+before the bundle at the breakpoint address issues, also when that bundle is
+an ``END`` or faults, and leaves PC at the bundle and FAULT at zero. The
+first bundle issued after a RESUME or STEP never triggers it. Only a bundle
+read from program memory can trigger a breakpoint, so a fetch past the last
+address never matches it and reports its fault. An ``END`` that has issued
+and a fault that has been taken take priority over halt, step and
+breakpoint. After either, no further bundle issues, a pending halt or step
+is dropped and the state becomes DONE or FAULTED. A RESUME or STEP with an
+``END`` bundle next therefore ends in DONE, and one with a faulting bundle
+next in FAULTED, also when a breakpoint has halted in front of that bundle.
+The fetch queue is kept across HALT and RESUME, so loop state survives.
 
 11 Data memory and AXI4
 =======================
@@ -728,6 +730,9 @@ SLVERR, and such a read returns zero. Unused bits read as zero.
    0x148            WRITE_BEATS     RO      AXI4 write beats accepted (WVALID and WREADY)
    ================ =============== ======= ================================================================
 
+FLAGS is listed for lanes 0 to ``LANES`` - 1 only, so the offsets of other
+lanes (0x050 to 0x07C in the small build) are unlisted.
+
 STATE reads 0 IDLE, 1 RUNNING, 2 HALTED, 3 DONE and 4 FAULTED. Reset
 leaves the state IDLE, and START_PC, BREAK (disabled, address 0), FAULT,
 IRQ_STATUS, IRQ_ENABLE, the flags, the semaphores, the semaphore error bit
@@ -788,6 +793,7 @@ is given below.
    ``SWAIT`` after an ``SPOST`` to one semaphore, in flight   The wait stalls until the post has taken effect
    Breakpoint at the address of a fetch past the end          Never triggers, the fault is reported
    AXI4-Lite write with a partial ``wstrb``                   SLVERR, nothing changes
+   AXI4-Lite read and write of one register in one cycle      The read returns the value before the write
    Two slots naming one destination                           Illegal bundle
    ``SETA`` and a use of the same address register            Illegal bundle
    ``LOFS`` and ``LOFSV`` in one bundle                       Illegal bundle
