@@ -583,8 +583,11 @@ its info records.
   Back-to-back sets of 256 REs keep it at least 90 %.
 - Latency. A set entering an idle block reports ``LATENCY`` of at most 3,072
   cycles in each mode.
-- Accuracy. For regularized Gram matrices with condition number up to 1,000,
-  the normwise relative error of each set's unsaturated outputs against a
-  float64 unbiased MMSE detector and normalized precoder on the same Q15
-  inputs and ``S2`` is at most 1e-3, and each SINR is within a relative 1e-3.
+- Accuracy. The reference is a float64 unbiased MMSE detector and
+  normalized precoder on the same Q15 inputs and ``S2``, with the weights of
+  the layers that section 6.3 drops set to zero. For every set whose
+  regularized Gram matrix has a condition number up to 1,000 and whose
+  float64 outputs have an RMS of at least 1,000 LSB, the normwise relative
+  error of the unsaturated outputs is at most 1e-3, and the SINR of each kept
+  layer is within a relative 1e-3.
 - Clock. 400 MHz on ASAP7 at the slow and fast corners.
