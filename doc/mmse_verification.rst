@@ -52,7 +52,8 @@ specification, either the model or one written in the bench.
                                                  and subnormal rows, ties, saturation, commit timing
    ``test-mmse-apply``   Apply unit              Integer reference in the bench. Ties, saturation, SHIFT
                                                  extremes, every framing case, bank swap with the next set
-                                                 ready early, backpressure, a 4,096-RE set
+                                                 ready early, backpressure, a 4,096-RE set, output held
+                                                 from reset while one-RE sets fill the output path
    ``test-mmse-csr``     Registers               Register model in the bench. Reset values, strobes, DECERR,
                                                  W1C and CLEAR meetings, counter wrap, resets in mid-access,
                                                  and six faults that the stream checker must stop on
@@ -477,9 +478,8 @@ middle and the last RE.
 The properties are listed below. The twins in ``ils_mmse_apply_checker``
 and ``ils_mmse_apply_flow_checker`` follow the same sets in simulation. The
 flow checker has no environment to limit, so it stops at the first sample
-packet whose TUSER, length or TLAST disagrees with its set, at an RES out
-of range, or when sample packets run further ahead of the commits than a
-well-framed stream can, and starts again at the next reset.
+packet whose TUSER, length or TLAST disagrees with its set or at an RES out
+of range, and starts again at the next reset.
 
 .. table:: Apply proof properties
 
@@ -514,6 +514,25 @@ a precoding set at the fourth tile pass of its last RE, the case of
 finding M1 of the Ilsan-VDSP Design Review, section 2. Three further assertions
 (``a_owed_max``, ``a_sets_open`` and ``a_sets_unsent``) only bound the
 harness counts and have no twin.
+
+The flow checker keeps 16 sets in its tables and asserts how far apart its
+set counts can run, as listed below. These spans have no proof twin.
+
+.. table:: Flow checker set spans
+
+   ======================= ============ ========================================================
+   Assertion               Span (sets)  Limit
+   ======================= ============ ========================================================
+   ``a_commit_span``       2            Completed sample packets ahead of the commits, held in
+                                        the two-entry sample slice
+   ``a_commit_span``       2            Commits ahead of the completed sample packets, held in
+                                        the two weight banks
+   ``a_out_span``          4            Completed sample packets ahead of the last set sent
+                                        in full, two in the slice and two closed sets still
+                                        sending, which each hold one of the two record credits
+   ======================= ============ ========================================================
+
+Each span is reached by ``test-mmse-apply``.
 
 The bank proof closes by k-induction at depth 2. Helper invariants tie the
 harness counts to the unit's state: the sets held between the read and the

@@ -4,14 +4,16 @@
 
 // The accounting follows well-framed sets only. It stops, until the next
 // reset, at the first sample packet whose TUSER, length or TLAST disagrees
-// with its set, at an RES out of range, and where sample packets run further
-// ahead of the commits than a well-framed stream can.
+// with its set and at an RES out of range.
 
 // Reset is sampled as data by the properties
 /* verilator lint_off SYNCASYNCNET */
 module ils_mmse_apply_flow_checker
   import ils_mmse_pkg::*;
-(
+#(
+  parameter int unsigned OUT_DEPTH  = 12,
+  parameter int unsigned INFO_DEPTH = 2
+) (
   input logic clk,
   input logic rst_n,
 
@@ -44,8 +46,26 @@ module ils_mmse_apply_flow_checker
   localparam int unsigned SETS = 2 ** SET_W;
   localparam int unsigned BEAT_COUNT_W = RE_W + 2;
 
-  // packets ahead of the commits that a well-framed stream can reach
-  localparam logic [SET_W-1:0] AHEAD_MAX = 3;
+  // ===========================================================================
+  // Set spans
+  // ===========================================================================
+
+  // Sample beats of sets not yet committed wait in the two-entry sample
+  // slice, and the two banks hold the committed sets not yet closed.
+  localparam int unsigned SLICE_DEPTH = 2;
+  localparam int unsigned BANKS = 2;
+
+  // A closed set with output beats still to send holds a record credit and
+  // at least one output credit, and the output credits cover the array.
+  localparam int unsigned SENDING_MAX = (INFO_DEPTH < OUT_DEPTH) ? INFO_DEPTH : OUT_DEPTH;
+
+  localparam logic [SET_W-1:0] PACKETS_PAST_COMMIT = SET_W'(SLICE_DEPTH);
+  localparam logic [SET_W-1:0] COMMITS_PAST_PACKET = SET_W'(BANKS);
+  localparam logic [SET_W-1:0] PACKETS_PAST_OUT = SET_W'(SENDING_MAX + SLICE_DEPTH);
+
+  if (BANKS + SENDING_MAX + SLICE_DEPTH >= SETS) begin : g_span_check
+    $error("ils_mmse_apply_flow_checker: set spans exceed the %0d-entry tables", SETS);
+  end
 
   typedef struct packed {
     mode_e            mode;
@@ -116,7 +136,7 @@ module ils_mmse_apply_flow_checker
 
   // A beat is checked against its set at once where the set is committed,
   // and otherwise when the commit comes.
-  assign packet_committed = SET_W'(commit_set_q - packet_set_q - 1'b1) < AHEAD_MAX;
+  assign packet_committed = SET_W'(commit_set_q - packet_set_q - 1'b1) < COMMITS_PAST_PACKET;
   assign packet_known     = packet_committed || (commit_fire && commit_set_q == packet_set_q);
   assign packet_mode      = packet_committed ? set_q[packet_set_q].mode : set_mode;
   assign packet_res       = packet_committed ? set_q[packet_set_q].res : set_res;
@@ -128,14 +148,11 @@ module ils_mmse_apply_flow_checker
 
   always_comb begin
     framing_error = 1'b0;
-    if (commit_behind > AHEAD_MAX && commit_behind < SET_W'(SETS - AHEAD_MAX)) begin
-      framing_error = 1'b1;
-    end
     if (commit_fire) begin
       if (set_res == '0 || set_res > RE_W'(RE_MAX)) begin
         framing_error = 1'b1;
       end
-      if (commit_started && commit_behind <= AHEAD_MAX) begin
+      if (commit_started && commit_behind <= PACKETS_PAST_COMMIT) begin
         if (commit_packet.seq != set_seq || commit_packet.beats > commit_beats
             || (commit_packet.done && commit_packet.beats != commit_beats)
             || (!commit_packet.done && commit_packet.beats == commit_beats)) begin
@@ -187,6 +204,21 @@ module ils_mmse_apply_flow_checker
       packet_q[packet_set_q].done  <= s_axis_in_tlast;
     end
   end
+
+  // Sample packets of a well-framed stream stay within the slice ahead of the
+  // commits, and the commits within the banks ahead of the packets.
+  a_commit_span :
+  assert property (@(posedge clk) disable iff (!rst_n || !framed_q)
+    commit_behind <= PACKETS_PAST_COMMIT || commit_behind >= SET_W'(SETS - COMMITS_PAST_PACKET))
+  else $error("ils_mmse_apply: sample packets and commits further apart than slice and banks hold");
+
+  c_packets_past_commit :
+  cover property (@(posedge clk) disable iff (!rst_n || !framed_q)
+    commit_behind == PACKETS_PAST_COMMIT);
+
+  c_commits_past_packet :
+  cover property (@(posedge clk) disable iff (!rst_n || !framed_q)
+    commit_behind == SET_W'(SETS - COMMITS_PAST_PACKET));
 
   // ===========================================================================
   // Weight reads
@@ -260,6 +292,7 @@ module ils_mmse_apply_flow_checker
   logic                     out_last;
   logic  [BEAT_COUNT_W-1:0] out_inputs;
   logic  [BEAT_COUNT_W-1:0] out_needed;
+  logic  [       SET_W-1:0] out_behind;
 
   assign out_mode   = set_q[out_set_q].mode;
   assign out_res    = set_q[out_set_q].res;
@@ -269,13 +302,14 @@ module ils_mmse_apply_flow_checker
   assign info_fire  = m_axis_info_tvalid && m_axis_info_tready;
   assign out_last   = out_beat_q == last_out_beat(out_mode, out_res);
   assign out_needed = beats_needed(out_mode, out_beat_q);
+  assign out_behind = packet_set_q - out_set_q;
 
   // input beats taken so far from the packet of the set being sent
   always_comb begin
     out_inputs = '0;
-    if (out_set_q == packet_set_q) begin
+    if (out_behind == '0) begin
       out_inputs = packet_beat_q;
-    end else if (SET_W'(packet_set_q - out_set_q) <= AHEAD_MAX) begin
+    end else if (out_behind <= PACKETS_PAST_OUT) begin
       out_inputs = packet_q[out_set_q].beats;
     end
   end
@@ -301,6 +335,13 @@ module ils_mmse_apply_flow_checker
       end
     end
   end
+
+  a_out_span :
+  assert property (@(posedge clk) disable iff (!rst_n || !framed_q) out_behind <= PACKETS_PAST_OUT)
+  else $error("ils_mmse_apply: sample packets further ahead of the output than the unit holds");
+
+  c_packets_past_out :
+  cover property (@(posedge clk) disable iff (!rst_n || !framed_q) out_behind == PACKETS_PAST_OUT);
 
   // Detection needs four input beats per output beat, precoding one per four
   a_out_input :
@@ -328,7 +369,10 @@ module ils_mmse_apply_flow_checker
 endmodule
 /* verilator lint_on SYNCASYNCNET */
 
-bind ils_mmse_apply ils_mmse_apply_flow_checker u_apply_flow_checker (
+bind ils_mmse_apply ils_mmse_apply_flow_checker #(
+  .OUT_DEPTH (OUT_DEPTH),
+  .INFO_DEPTH(INFO_DEPTH)
+) u_apply_flow_checker (
   .clk                      (clk),
   .rst_n                    (rst_n),
   .weight_apply_commit_valid(weight_apply_commit_valid),

@@ -100,6 +100,7 @@ module ils_mmse_apply_tb;
   int        commit_delay;
   int        out_ready_pct;
   int        info_ready_pct;
+  int        out_hold_quiet;
   bit        phase_running;
   longint    cycle;
 
@@ -219,8 +220,27 @@ module ils_mmse_apply_tb;
   // ===========================================================================
 
   always @(negedge clk) begin
-    m_axis_out_tready  <= rst_n && ($urandom_range(99) < 32'(out_ready_pct));
+    m_axis_out_tready  <= rst_n && out_hold_quiet == 0 && ($urandom_range(99) < 32'(out_ready_pct));
     m_axis_info_tready <= rst_n && ($urandom_range(99) < 32'(info_ready_pct));
+  end
+
+  // Held output
+  // While out_hold_quiet is set, output TREADY stays low until no beat, write
+  // or commit has moved for that many cycles.
+  int quiet_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n || out_hold_quiet == 0 || (s_axis_in_tvalid && s_axis_in_tready)
+        || (m_axis_info_tvalid && m_axis_info_tready) || weight_apply_we
+        || (weight_apply_commit_valid && apply_weight_commit_ready)) begin
+      quiet_cycles <= 0;
+    end else if (quiet_cycles + 1 >= out_hold_quiet) begin
+      $display("output held until %0d sample beats were taken", in_accepted);
+      out_hold_quiet <= 0;
+      quiet_cycles   <= 0;
+    end else begin
+      quiet_cycles <= quiet_cycles + 1;
+    end
   end
 
   logic      info_second;
@@ -493,6 +513,7 @@ module ils_mmse_apply_tb;
     void'($urandom(seed));
     m_axis_out_tready  = 1'b0;
     m_axis_info_tready = 1'b0;
+    out_hold_quiet     = 0;
     phase_running      = 1'b0;
     seq_next           = 16'hFFF0;
     reset_unit();
@@ -576,6 +597,28 @@ module ils_mmse_apply_tb;
     add_set(MODE_PRECODE, 4096, FLAVOR_RANDOM, FRAME_NORMAL, 0);
     add_set(MODE_DETECT, 8191, FLAVOR_RANDOM, FRAME_EARLY, 0);
     run_phase("long", 1'b0);
+
+    // output held from reset until the input side stops, with one-RE sets
+    // leaving their beats in the output FIFO
+    reset_unit();
+    input_gap      = 0;
+    write_gap      = 0;
+    commit_delay   = 0;
+    out_ready_pct  = 100;
+    info_ready_pct = 100;
+    out_hold_quiet = 3000;
+    for (int i = 0; i < 3; i++) begin
+      add_set(MODE_DETECT, 1, FLAVOR_RANDOM, FRAME_NORMAL, 0);
+    end
+    add_set(MODE_PRECODE, 1, FLAVOR_RANDOM, FRAME_NORMAL, 0);
+    run_phase("held detection", 1'b0);
+
+    reset_unit();
+    out_hold_quiet = 3000;
+    for (int i = 0; i < 8; i++) begin
+      add_set(MODE_PRECODE, 1, FLAVOR_RANDOM, FRAME_NORMAL, 0);
+    end
+    run_phase("held precoding", 1'b0);
 
     check(tie_positive > 0 && tie_negative > 0, $sformatf(
           "ties met: %0d positive, %0d negative", tie_positive, tie_negative));
