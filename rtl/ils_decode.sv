@@ -585,13 +585,14 @@ module ils_decode
     decode_issue_bundle_d.mem             = ls_dec.mem;
     decode_issue_bundle_d.cops            = 2'(cop_dec[0].ctrl.valid) + 2'(cop_dec[1].ctrl.valid);
 
-    // fetch faults come first, its bundle may not exist
-    if (issue_decode_entry_d.fault != FAULT_NONE) begin
-      decode_issue_bundle_d.fault = issue_decode_entry_d.fault;
+    // A fetch-end entry holds no bundle, so it outranks the encoding check.
+    // The loop depth and nesting tags from fetch rank below an illegal encoding.
+    if (issue_decode_entry_d.fault == FAULT_FETCH_END) begin
+      decode_issue_bundle_d.fault = FAULT_FETCH_END;
     end else if (illegal) begin
       decode_issue_bundle_d.fault = FAULT_ILLEGAL;
     end else begin
-      decode_issue_bundle_d.fault = FAULT_NONE;
+      decode_issue_bundle_d.fault = issue_decode_entry_d.fault;
     end
   end
 

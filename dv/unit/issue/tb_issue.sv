@@ -1708,26 +1708,33 @@ module tb_issue;
     end_test();
   endtask
 
+  // Each fetch tag runs on a legal bundle and again with bit 0 of the scalar
+  // slot set, which is illegal. Only fetch end outranks the illegal encoding.
   task automatic test_fetch_faults();
-    fault_e       causes  [3] = '{FAULT_LOOP_DEPTH, FAULT_LOOP_NEST, FAULT_FETCH_END};
+    fault_e       causes   [3] = '{FAULT_LOOP_DEPTH, FAULT_LOOP_NEST, FAULT_FETCH_END};
+    fault_e       expected;
     fetch_entry_t fetched;
-    foreach (causes[position]) begin
-      begin_test($sformatf("fetch_fault_%s", causes[position].name()));
-      void'(add(sc_movi(1, 1), 0, 0, 0));
-      fetched       = entry(next_index + 5, bundle(sc_loop(20, 3, 0, 0), 0, 0, 0));
-      fetched.fault = causes[position];
-      if (causes[position] == FAULT_FETCH_END) begin
-        fetched.bundle = '0;
-        fetched.pc     = '0;
-      end else if (causes[position] == FAULT_LOOP_NEST) begin
-        // a fetch fault wins over an illegal encoding of the same bundle
-        fetched.bundle.sc[0] = 1'b1;
+    for (int illegal = 0; illegal < 2; illegal++) begin
+      foreach (causes[position]) begin
+        begin_test({"fetch_fault_", causes[position].name(), (illegal != 0) ? "_illegal" : ""});
+        void'(add(sc_movi(1, 1), 0, 0, 0));
+        fetched       = entry(next_index + 5, bundle(sc_loop(20, 3, 0, 0), 0, 0, 0));
+        fetched.fault = causes[position];
+        expected      = causes[position];
+        if (causes[position] == FAULT_FETCH_END) begin
+          fetched.bundle = '0;
+          fetched.pc     = '0;
+        end
+        if (illegal != 0) begin
+          fetched.bundle.sc[0] = 1'b1;
+          if (causes[position] != FAULT_FETCH_END) expected = FAULT_ILLEGAL;
+        end
+        void'(add_item(fetched, expected, 0));
+        run();
+        expect_that(fault_cause_seen == expected, "fault cause");
+        expect_that(fault_pc_seen == int'(fetched.pc), "fault pc");
+        end_test();
       end
-      void'(add_item(fetched, causes[position], 0));
-      run();
-      expect_that(fault_cause_seen == causes[position], "fault cause");
-      expect_that(fault_pc_seen == int'(fetched.pc), "fault pc");
-      end_test();
     end
   endtask
 
