@@ -92,6 +92,8 @@ runs the target measurements.
    ``reset_traffic`` Reset in mid-traffic with the channel stream ahead (seeds 1 and 2)
    ``first_cycle``   An access on every port in the first cycle after reset
    ``m1_precode``    Back-to-back precoding sets and precoding then detection, next weights ready early
+   ``out_held``      ``m_axis_out_tready`` low from reset until no beat has moved for 3,000 cycles, with
+                     three detection sets and a precoding set, then eight precoding sets, all of one RE
    ``m5_extremes``   Every channel coefficient 0x80008000 with K = 1 and K = 16, extreme samples
    ``registers``     ID, reset values, W1C, IRQ_ENABLE and ``irq``, CLEAR, DECERR and SLVERR,
                      a write with a partial strobe to every register and to unmapped offsets

@@ -85,6 +85,11 @@ the MMSE inversion kernel on 1,024 matrices and checks its accuracy. The
 test lists are in the top-level testbench makefile, one run per test and
 seed.
 
+Section 9.1 of the Interface Specification gives an illegal encoding
+priority over loop depth and loop nesting. ``fault_priority`` runs three
+illegal ``LOOP`` bundles that would also fault on one of these, each after a
+reset, and requires the illegal cause and the bundle address in ``FAULT``.
+
 ``reset_traffic`` and ``reset_burst`` present requests at the reset release
 and count rising edges from it. The first handshake of each request channel
 must fall exactly on the third edge, as given in 1.2. ``reset_traffic``

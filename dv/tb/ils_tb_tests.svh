@@ -933,6 +933,87 @@ class ils_test_faults extends ils_tb_directed;
   endtask
 endclass
 
+// An illegal LOOP bundle that would also fault on loop depth or nesting
+// must report the illegal encoding. Each case starts from reset.
+class ils_test_fault_priority extends ils_tb_directed;
+  localparam int unsigned FIRST = 'h12C;
+  localparam int unsigned LAST = 'h137;
+
+  function new(string name, bit [63:0] seed, ils_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  // Slot 0 words from FIRST on, no-operations up to END at LAST. The words
+  // are also held against the encodings written out in the case.
+  function void place(bit [31:0] scalar[$], bit [31:0] written[$], bit [31:0] slot1 = '0);
+    code          = new();
+    code.start_pc = 11'(FIRST);
+    for (int unsigned pc = FIRST; pc < LAST; pc++) code.put(pc, '0);
+    foreach (scalar[i]) begin
+      code.put(FIRST + i, asm::bundle(.sc(scalar[i]), .c1(i == scalar.size() - 1 ? slot1 : '0)));
+      if (scalar[i] != written[i])
+        ils_tb_log::error(
+          $sformatf(
+          "encoder gave 0x%08x at 0x%03x, expected 0x%08x", scalar[i], FIRST + i, written[i]));
+    end
+    code.put(LAST, asm::bundle(asm::end_op()));
+  endfunction
+
+  task run_case(string what, bit [31:0] fault_expected);
+    bit [31:0] fault;
+    model = null;
+    prepare_model(1'b0);
+    run_model();
+    if (model_result != ils_model_pkg::STEP_FAULT || model.fault_cause != fault_expected[2:0] ||
+        model.fault_pc != fault_expected[27:16])
+      ils_tb_log::error($sformatf(
+                        "%s: model result %0d cause %0d at 0x%03x, expected FAULT 0x%08x",
+                        what,
+                        model_result,
+                        model.fault_cause,
+                        model.fault_pc,
+                        fault_expected
+                        ));
+    load_all(1'b0);
+    launch();
+    finish_run();
+    expect_state(RUN_FAULTED, what);
+    env.reg_read(REG_FAULT, fault);
+    if (fault != fault_expected)
+      ils_tb_log::error($sformatf("%s: FAULT 0x%08x, expected 0x%08x", what, fault, fault_expected
+                        ));
+    check_run();
+  endtask
+
+  // Reset on a falling edge, away from the rising edge the core uses
+  task reset_between();
+    @(negedge env.reset_vif.clk);
+    prologue();
+  endtask
+
+  virtual task body();
+    bit [31:0] scalar[$];
+
+    // three loops active, then a fourth setup with bit 0 set
+    scalar = '{asm::loop('h136, 2), asm::loop('h135, 2), asm::loop('h134, 2)};
+    scalar.push_back(asm::loop('h133, 2) | 32'h1);
+    place(scalar, '{32'h3136_0040, 32'h3135_0040, 32'h3134_0040, 32'h3133_0041});
+    run_case("illegal fourth setup", 32'h012F_0001);
+
+    // a legal fourth setup with compute slot 1 all ones
+    reset_between();
+    scalar[3] = asm::loop('h133, 2);
+    place(scalar, '{32'h3136_0040, 32'h3135_0040, 32'h3134_0040, 32'h3133_0040}, 32'hFFFF_FFFF);
+    run_case("fourth setup with an illegal slot 1", 32'h012F_0001);
+
+    // an illegal setup that ends past the outer loop
+    reset_between();
+    scalar = '{asm::loop('h12F, 2), asm::loop('h131, 2) | 32'h1};
+    place(scalar, '{32'h312F_0040, 32'h3131_0041});
+    run_case("illegal setup past the outer end", 32'h012D_0001);
+  endtask
+endclass
+
 // ===========================================================================
 // Run control
 // ===========================================================================
@@ -3149,6 +3230,7 @@ function automatic ils_tb_test create_test(string name, bit [63:0] seed, ils_tb_
     `ILS_TB_CASE("stalled_end", ils_test_stalled_end)
     `ILS_TB_CASE("end_last", ils_test_end_last)
     `ILS_TB_CASE("faults", ils_test_faults)
+    `ILS_TB_CASE("fault_priority", ils_test_fault_priority)
     `ILS_TB_CASE("halt_step", ils_test_halt_step)
     `ILS_TB_CASE("halt_abort", ils_test_halt_abort)
     `ILS_TB_CASE("breakpoint", ils_test_breakpoint)

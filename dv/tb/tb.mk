@@ -51,8 +51,9 @@ TB_VFLAGS := \
 TB_DIRECTED := \
   smoke selfcheck loop_counts loop_end_last fetch_end loop_stall loop_pointer nested_loops \
   register_count zero_inner modulo lane_offset fp_specials f16_overflow permute stalled_end \
-  end_last faults halt_step halt_abort breakpoint debug_writes start_ignored semaphore_host axi_contention \
-  axi_long_incr rready_low axi_strobes pmem_strobes axi_decerr pmem_running reset_traffic \
+  end_last faults fault_priority halt_step halt_abort breakpoint debug_writes start_ignored \
+  semaphore_host axi_contention axi_long_incr rready_low axi_strobes pmem_strobes axi_decerr \
+  pmem_running reset_traffic \
   registers lite_strobes sem_order sem_data sem_race beat_counters break_fetch_end \
   debug_stops end_stops halt_end interrupts reset_burst cover_pairs cover_run_control \
   cover_edges fault_record
@@ -72,9 +73,9 @@ TB_TESTS_small := \
 TB_TESTS_large := \
   kernel:1 \
   stream:1 \
-  smoke:1 selfcheck:1 nested_loops:1 register_count:1 faults:1 halt_abort:1 axi_contention:1 \
-  axi_long_incr:1 rready_low:1 axi_strobes:1 axi_decerr:1 reset_traffic:1 permute:1 registers:1 \
-  lite_strobes:1 sem_order:1 break_fetch_end:1 interrupts:1 \
+  smoke:1 selfcheck:1 nested_loops:1 register_count:1 faults:1 fault_priority:1 halt_abort:1 \
+  axi_contention:1 axi_long_incr:1 rready_low:1 axi_strobes:1 axi_decerr:1 reset_traffic:1 \
+  permute:1 registers:1 lite_strobes:1 sem_order:1 break_fetch_end:1 interrupts:1 \
   $(addprefix random:,1 2 3 4) \
   random_quiet:101
 

@@ -221,6 +221,69 @@ class test_m1_precode extends ils_mmse_tb_test;
 endclass
 
 // ---------------------------------------------------------------------------
+// Output held
+// ---------------------------------------------------------------------------
+
+// m_axis_out_tready is low from reset until every input beat has been
+// offered and no beat has moved on any port for QUIET_CYCLES. The output
+// beats then leave at once behind a full output path.
+class test_out_held extends ils_mmse_tb_test;
+  localparam int unsigned QUIET_CYCLES = 3000;
+  localparam int unsigned WAIT_LIMIT = 60000;
+
+  function new(string name, bit [63:0] seed, ils_mmse_tb_env env);
+    super.new(name, seed, env);
+  endfunction
+
+  // sets of one RE, with the output held from the reset on
+  task held_case(string where, bit modes[$]);
+    int unsigned waited;
+    int unsigned samples_before;
+    int unsigned outputs_before;
+    env.set_traffic(0, 0);
+    env.out_sink.hold = 1'b1;
+    env.start();
+    samples_before = env.scoreboard.sample_beats;
+    outputs_before = env.scoreboard.out_beats;
+    foreach (modes[index]) begin
+      ils_mmse_tb_set set;
+      set                 = base_set(1, 1, modes[index]);
+      set.label           = where;
+      set.status_must_not = ST_FRAMING;
+      env.send_set(set);
+    end
+
+    env.last_activity = env.cycle;
+    for (waited = 0; waited < WAIT_LIMIT; waited++) begin
+      if (env.cycle - env.last_activity >= QUIET_CYCLES) break;
+      env.wait_cycles(1);
+    end
+    if (waited == WAIT_LIMIT)
+      ils_mmse_tb_log::error($sformatf("%s: beats still moving after %0d cycles", where, waited));
+    ils_mmse_tb_log::info($sformatf(
+                          "%s: output released after %0d sample beats, %0d output beats, %s",
+                          where,
+                          env.scoreboard.sample_beats - samples_before,
+                          env.scoreboard.out_beats - outputs_before,
+                          env.state()
+                          ));
+
+    env.out_sink.hold = 1'b0;
+    env.finish($sformatf("%s: %s", name, where));
+  endtask
+
+  task body();
+    held_case("three detection sets and a precoding set", '{1'b0, 1'b0, 1'b0, 1'b1});
+    held_case("eight precoding sets", '{1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1});
+  endtask
+
+  // each case starts from its own reset
+  task run();
+    body();
+  endtask
+endclass
+
+// ---------------------------------------------------------------------------
 // Extreme values
 // ---------------------------------------------------------------------------
 

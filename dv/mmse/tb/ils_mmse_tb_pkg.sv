@@ -71,6 +71,10 @@ package ils_mmse_tb_pkg;
         test_m1_precode test = new(name, seed, env);
         return test;
       end
+      "out_held": begin
+        test_out_held test = new(name, seed, env);
+        return test;
+      end
       "m5_extremes": begin
         test_m5_extremes test = new(name, seed, env);
         return test;

@@ -49,7 +49,7 @@ MMSE_TB_TESTS := \
   $(addprefix random:,1 2 3 4 5 6) \
   desc_illegal:1 chan_tlast:1 sample_tlast:1 sample_seq:1 inv_fail:1 weak_layer:1 \
   saturation:1 disable:1 reset_traffic:1 reset_traffic:2 first_cycle:1 m1_precode:1 \
-  m5_extremes:1 registers:1 long_sets:1
+  out_held:1 m5_extremes:1 registers:1 long_sets:1
 
 MMSE_TB_PERF := perf_slot:1 perf_b2b:1 perf_latency:1 accuracy:1
 
