@@ -62,18 +62,31 @@ module ils_mmse
   // Reset and time base
   // ===========================================================================
 
-  logic              rst_sync_n;
-  logic [TIME_W-1:0] time_now_q;
+  // reset copies, one per unit instance and one for the time base
+  localparam int unsigned RESET_CHAN = 0;
+  localparam int unsigned RESET_HBUF = 1;
+  localparam int unsigned RESET_GRAM = 2;
+  localparam int unsigned RESET_INV = 3;
+  localparam int unsigned RESET_WEIGHT = 4;
+  localparam int unsigned RESET_APPLY = 5;
+  localparam int unsigned RESET_CSR = 6;
+  localparam int unsigned RESET_TIME = 7;
+  localparam int unsigned RESET_COPIES = 8;
 
-  ils_rst_sync u_rst_sync (
+  logic [RESET_COPIES-1:0] sync_unit_rst_n;
+  logic [      TIME_W-1:0] time_now_q;
+
+  ils_rst_sync #(
+    .COPIES(RESET_COPIES)
+  ) u_rst_sync (
     .clk       (clk),
     .rst_n     (rst_n),
-    .rst_sync_n(rst_sync_n)
+    .rst_sync_n(sync_unit_rst_n)
   );
 
   // latency stamps only, never cleared by software
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
+  always_ff @(posedge clk or negedge sync_unit_rst_n[RESET_TIME]) begin
+    if (!sync_unit_rst_n[RESET_TIME]) begin
       time_now_q <= '0;
     end else begin
       time_now_q <= time_now_q + 1'b1;
@@ -149,7 +162,7 @@ module ils_mmse
 
   ils_mmse_chan u_chan (
     .clk                 (clk),
-    .rst_n               (rst_sync_n),
+    .rst_n               (sync_unit_rst_n[RESET_CHAN]),
     .csr_chan_enable     (csr_chan_enable),
     .time_chan_now       (time_now_q),
     .s_axis_chan_tdata   (s_axis_chan_tdata),
@@ -173,7 +186,7 @@ module ils_mmse
     .USE_MACRO(HBUF_MACRO)
   ) u_hbuf (
     .clk                     (clk),
-    .rst_n                   (rst_sync_n),
+    .rst_n                   (sync_unit_rst_n[RESET_HBUF]),
     .hbuf_chan_free_valid    (hbuf_chan_free_valid),
     .hbuf_chan_free_slot     (hbuf_chan_free_slot),
     .chan_hbuf_take          (chan_hbuf_take),
@@ -199,7 +212,7 @@ module ils_mmse
 
   ils_mmse_gram u_gram (
     .clk            (clk),
-    .rst_n          (rst_sync_n),
+    .rst_n          (sync_unit_rst_n[RESET_GRAM]),
     .chan_gram_valid(chan_gram_valid),
     .gram_chan_ready(gram_chan_ready),
     .chan_gram_set  (chan_gram_set),
@@ -216,7 +229,7 @@ module ils_mmse
 
   ils_mmse_inv u_inv (
     .clk             (clk),
-    .rst_n           (rst_sync_n),
+    .rst_n           (sync_unit_rst_n[RESET_INV]),
     .gram_inv_valid  (gram_inv_valid),
     .inv_gram_ready  (inv_gram_ready),
     .gram_inv_entry  (gram_inv_entry),
@@ -235,7 +248,7 @@ module ils_mmse
 
   ils_mmse_weight u_weight (
     .clk                      (clk),
-    .rst_n                    (rst_sync_n),
+    .rst_n                    (sync_unit_rst_n[RESET_WEIGHT]),
     .time_weight_now          (time_now_q),
     .inv_weight_valid         (inv_weight_valid),
     .weight_inv_ready         (weight_inv_ready),
@@ -262,7 +275,7 @@ module ils_mmse
     .ARRAY_ROWS(APPLY_ROWS)
   ) u_apply (
     .clk                      (clk),
-    .rst_n                    (rst_sync_n),
+    .rst_n                    (sync_unit_rst_n[RESET_APPLY]),
     .weight_apply_we          (weight_apply_we),
     .weight_apply_tile        (weight_apply_tile),
     .weight_apply_index       (weight_apply_index),
@@ -301,7 +314,7 @@ module ils_mmse
 
   ils_mmse_csr u_csr (
     .clk                   (clk),
-    .rst_n                 (rst_sync_n),
+    .rst_n                 (sync_unit_rst_n[RESET_CSR]),
     .s_axil_awaddr         (s_axil_awaddr),
     .s_axil_awvalid        (s_axil_awvalid),
     .s_axil_awready        (s_axil_awready),

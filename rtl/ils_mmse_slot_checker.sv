@@ -232,7 +232,7 @@ endmodule
 
 bind ils_mmse ils_mmse_slot_checker u_slot_checker (
   .clk                     (clk),
-  .rst_n                   (rst_sync_n),
+  .rst_n                   (sync_unit_rst_n[RESET_CHAN]),
   .s_axis_chan_tready      (s_axis_chan_tready),
   .hbuf_chan_free_valid    (hbuf_chan_free_valid),
   .hbuf_chan_free_slot     (hbuf_chan_free_slot),

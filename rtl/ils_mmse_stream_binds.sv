@@ -2,8 +2,8 @@
 // ils_mmse_stream_binds.sv : Stream checkers bound to the MMSE ports
 // =============================================================================
 
-// The rules hold against the synchronized reset, which gates the block's own
-// ready and valid outputs.
+// The rules hold against the reset copy of the unit that drives the port,
+// which gates that unit's ready and valid outputs.
 
 bind ils_mmse ils_mmse_stream_checker #(
   .NAME    ("ils_mmse s_axis_chan"),
@@ -12,7 +12,7 @@ bind ils_mmse ils_mmse_stream_checker #(
   .OUTBOUND(1'b0)
 ) u_chan_stream_checker (
   .clk   (clk),
-  .rst_n (rst_sync_n),
+  .rst_n (sync_unit_rst_n[RESET_CHAN]),
   .tdata (s_axis_chan_tdata),
   .tvalid(s_axis_chan_tvalid),
   .tready(s_axis_chan_tready),
@@ -27,7 +27,7 @@ bind ils_mmse ils_mmse_stream_checker #(
   .OUTBOUND(1'b0)
 ) u_in_stream_checker (
   .clk   (clk),
-  .rst_n (rst_sync_n),
+  .rst_n (sync_unit_rst_n[RESET_APPLY]),
   .tdata (s_axis_in_tdata),
   .tvalid(s_axis_in_tvalid),
   .tready(s_axis_in_tready),
@@ -42,7 +42,7 @@ bind ils_mmse ils_mmse_stream_checker #(
   .OUTBOUND(1'b1)
 ) u_out_stream_checker (
   .clk   (clk),
-  .rst_n (rst_sync_n),
+  .rst_n (sync_unit_rst_n[RESET_APPLY]),
   .tdata (m_axis_out_tdata),
   .tvalid(m_axis_out_tvalid),
   .tready(m_axis_out_tready),
@@ -57,7 +57,7 @@ bind ils_mmse ils_mmse_stream_checker #(
   .OUTBOUND(1'b1)
 ) u_info_stream_checker (
   .clk   (clk),
-  .rst_n (rst_sync_n),
+  .rst_n (sync_unit_rst_n[RESET_APPLY]),
   .tdata (m_axis_info_tdata),
   .tvalid(m_axis_info_tvalid),
   .tready(m_axis_info_tready),

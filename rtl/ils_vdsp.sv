@@ -81,12 +81,26 @@ module ils_vdsp
   // Reset
   // ===========================================================================
 
-  logic rst_sync_n;
+  // reset copies, one per unit instance
+  localparam int unsigned RESET_CSR = 0;
+  localparam int unsigned RESET_DEBUG = 1;
+  localparam int unsigned RESET_PMEM = 2;
+  localparam int unsigned RESET_FETCH = 3;
+  localparam int unsigned RESET_ISSUE = 4;
+  localparam int unsigned RESET_PERMUTE = 5;
+  localparam int unsigned RESET_BANK_ARB = 6;
+  localparam int unsigned RESET_AXI_SLAVE = 7;
+  localparam int unsigned RESET_LANE = 8;
+  localparam int unsigned RESET_COPIES = RESET_LANE + LANES;
 
-  ils_rst_sync u_rst_sync (
+  logic [RESET_COPIES-1:0] sync_unit_rst_n;
+
+  ils_rst_sync #(
+    .COPIES(RESET_COPIES)
+  ) u_rst_sync (
     .clk       (clk),
     .rst_n     (rst_n),
-    .rst_sync_n(rst_sync_n)
+    .rst_sync_n(sync_unit_rst_n)
   );
 
   // ===========================================================================
@@ -203,7 +217,7 @@ module ils_vdsp
     .AXI_DATA_W(AXI_DATA_W)
   ) u_csr (
     .clk                  (clk),
-    .rst_n                (rst_sync_n),
+    .rst_n                (sync_unit_rst_n[RESET_CSR]),
     .s_axil_awaddr        (s_axil_awaddr),
     .s_axil_awvalid       (s_axil_awvalid),
     .s_axil_awready       (s_axil_awready),
@@ -250,7 +264,7 @@ module ils_vdsp
 
   ils_debug u_debug (
     .clk                     (clk),
-    .rst_n                   (rst_sync_n),
+    .rst_n                   (sync_unit_rst_n[RESET_DEBUG]),
     .csr_debug_start         (csr_debug_start),
     .csr_debug_halt          (csr_debug_halt),
     .csr_debug_resume        (csr_debug_resume),
@@ -291,7 +305,7 @@ module ils_vdsp
     .AXI_DATA_W(AXI_DATA_W)
   ) u_pmem (
     .clk                 (clk),
-    .rst_n               (rst_sync_n),
+    .rst_n               (sync_unit_rst_n[RESET_PMEM]),
     .fetch_pmem_req_f1   (fetch_pmem_req_f1),
     .fetch_pmem_addr_f1  (fetch_pmem_addr_f1),
     .pmem_fetch_bundle_f2(pmem_fetch_bundle_f2),
@@ -306,7 +320,7 @@ module ils_vdsp
 
   ils_fetch u_fetch (
     .clk                 (clk),
-    .rst_n               (rst_sync_n),
+    .rst_n               (sync_unit_rst_n[RESET_FETCH]),
     .debug_fetch_start   (debug_fetch_start),
     .debug_fetch_start_pc(debug_fetch_start_pc),
     .debug_fetch_flush   (debug_fetch_flush),
@@ -327,7 +341,7 @@ module ils_vdsp
     .LANES(LANES)
   ) u_issue (
     .clk                     (clk),
-    .rst_n                   (rst_sync_n),
+    .rst_n                   (sync_unit_rst_n[RESET_ISSUE]),
     .fetch_decode_valid      (fetch_decode_valid),
     .fetch_decode_entry      (fetch_decode_entry),
     .decode_fetch_ready      (decode_fetch_ready),
@@ -364,7 +378,7 @@ module ils_vdsp
       .DMEM_MACRO(DMEM_MACRO)
     ) u_lane (
       .clk                (clk),
-      .rst_n              (rst_sync_n),
+      .rst_n              (sync_unit_rst_n[RESET_LANE+lane]),
       .lane_index         (LANE_IDX_W'(lane)),
       .issue_lane_dist_x  (issue_lane_dist_x),
       .debug_lane_clear   (debug_issue_start),
@@ -393,7 +407,7 @@ module ils_vdsp
     .LANES(LANES)
   ) u_permute (
     .clk                (clk),
-    .rst_n              (rst_sync_n),
+    .rst_n              (sync_unit_rst_n[RESET_PERMUTE]),
     .issue_perm_cop_x   (issue_lane_dist_x.cop[1]),
     .lane_perm_operand_r(lane_perm_operand_r),
     .perm_lane_valid_w  (perm_lane_valid_w),
@@ -410,7 +424,7 @@ module ils_vdsp
     .DMEM_WORDS(DMEM_WORDS)
   ) u_bank_arb (
     .clk                (clk),
-    .rst_n              (rst_sync_n),
+    .rst_n              (sync_unit_rst_n[RESET_BANK_ARB]),
     .lane_arb_core_use_a(lane_arb_core_use_a),
     .arb_issue_withhold (arb_issue_withhold),
     .slave_arb_wr_valid (slave_arb_wr_valid),
@@ -443,7 +457,7 @@ module ils_vdsp
     .AXI_DATA_W(AXI_DATA_W)
   ) u_axi_slave (
     .clk                 (clk),
-    .rst_n               (rst_sync_n),
+    .rst_n               (sync_unit_rst_n[RESET_AXI_SLAVE]),
     .s_axi_awid          (s_axi_awid),
     .s_axi_awaddr        (s_axi_awaddr),
     .s_axi_awlen         (s_axi_awlen),
