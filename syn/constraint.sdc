@@ -72,8 +72,11 @@ if { $design_name eq "ils_fetch" } {
 # Exceptions
 # -----------------------------------------------------------------------------
 
-# The block reset is asynchronous and is released through ils_rst_sync. A
-# unit receives the synchronized reset from a flop, so its rst_n is timed.
+# The port reset reaches only the flops of ils_rst_sync. Its assertion is
+# asynchronous. At its release the first stage may go metastable, which the
+# copies of the last stage absorb, and the copies cannot change at that edge
+# because their D inputs, from the first stage, are still low. A unit
+# receives its reset from one of the copies, so its rst_n is timed.
 if { $design_name eq "ils_vdsp" || $design_name eq "ils_mmse" } {
   set_false_path -from [get_ports rst_n]
 }

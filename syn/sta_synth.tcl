@@ -31,14 +31,6 @@ read_verilog $::env(SYNTH_NETLIST)
 link_design $top
 read_sdc $::env(SYNTH_SDC)
 
-# Before placement the synchronized reset (rst_sync_n) is one unbuffered net
-# to every flop, so its recovery and removal checks are skipped here. The
-# same net gates the AXI4-Lite ready signals, and those paths are skipped
-# for the same reason. Both are timed once the reset tree is built.
-set sta_recovery_removal_checks_enabled 0
-set sta_preset_clr_arcs_enabled         0
-set_false_path -through [get_nets rst_sync_n]
-
 # Every register must see the clock
 check_setup -verbose -no_clock -generated_clocks > $report_dir/check_setup.rpt
 if { [file size $report_dir/check_setup.rpt] > 0 } {
@@ -93,6 +85,44 @@ proc unit_of { name } {
   }
   return top
 }
+
+# -----------------------------------------------------------------------------
+# Reset copies
+# -----------------------------------------------------------------------------
+
+# Each unit instance takes its reset from its own copy of the synchronizer's
+# last stage. The paths from the copies to the asynchronous pins of the flops
+# inside the units are false here, because each unit's reset tree is built
+# and timed in its own layout run, from a flop at its rst_n port with the
+# reset arriving at 30 % of the cycle. The units of a lane share the lane's
+# copy, and the stretch from the lane's port to theirs is left to the layout
+# of the whole core. Recovery and removal stay on for every other
+# asynchronous pin, and the paths from the first stage to the copies and from
+# the copies through a unit's ready gate to the outputs are timed.
+set reset_copies {}
+foreach cell [all_registers -cells] {
+  if { [regexp {(^|[./])u_rst_sync[./]g_copy\[[0-9]+\]} [get_full_name $cell]] } {
+    lappend reset_copies $cell
+  }
+}
+set unit_async_pins {}
+foreach pin [all_registers -async_pins] {
+  if { [unit_of [get_full_name $pin]] ne "top" } {
+    lappend unit_async_pins $pin
+  }
+}
+if { $top eq "ils_vdsp" || $top eq "ils_mmse" } {
+  if { [llength $reset_copies] == 0 } {
+    error "sta_synth: no reset copies (u_rst_sync.g_copy) in $top"
+  }
+  if { [llength $unit_async_pins] > 0 } {
+    set_false_path -from $reset_copies -to $unit_async_pins
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Endpoints
+# -----------------------------------------------------------------------------
 
 # Flop data pins, memory macro inputs and output ports are the endpoints.
 set endpoint_pins [all_registers -edge_triggered -data_pins]
