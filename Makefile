@@ -33,6 +33,7 @@ help:
 	@echo "make elab   Yosys elaboration checks on each build"
 	@echo "make test   unit and top-level tests"
 	@echo "make test-gates  gate-level test of the small build, not in CI"
+	@echo "make synth-timing-reset  reset distribution of both tops at WC and BC, not in CI"
 
 # =============================================================================
 # Lint

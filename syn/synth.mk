@@ -5,6 +5,7 @@
 BUILD     ?= build
 FLOW_HOME ?= /opt/orfs/flow
 STA       ?= sta
+YOSYS     ?= yosys
 
 SYNTH_CONFIG := $(abspath syn/config.mk)
 
@@ -98,3 +99,49 @@ MMSE_SYNTH_UNITS := chan hbuf gram inv weight apply csr
 $(addprefix synth-timing-mmse-,$(MMSE_SYNTH_UNITS)): synth-timing-mmse-%:
 	$(call synth_netlist,$(BUILD)/synth_mmse_$*,ils_mmse_$*,mmse_$*)
 	$(call synth_timing,$(BUILD)/synth_mmse_$*,ils_mmse_$*,mmse_$*)
+
+# =============================================================================
+# Reset distribution, both blocks
+# =============================================================================
+
+# The synchronizer, its copies and the top-level glue, with every unit left as
+# a black box, timed at the slow and fast corners against the project's SDC.
+# Each unit's rst_n must come from a copy of its own and arrive within the
+# unit's input budget. Negative slack, or a copy, unit port or top-level reset
+# pin without a check, fails the target.
+RESET_UNITS_ils_vdsp := ils_csr ils_debug ils_pmem ils_fetch ils_issue ils_lane ils_permute \
+                        ils_bank_arb ils_axi_slave
+RESET_UNITS_ils_mmse := ils_mmse_chan ils_mmse_hbuf ils_mmse_gram ils_mmse_inv ils_mmse_weight \
+                        ils_mmse_apply ils_mmse_csr
+
+.PHONY: synth-timing-reset
+
+# $(1) build folder, $(2) UNIT of the flow configuration, $(3) variable
+reset_flow_var = $$($(call synth_flow,$(1),,$(2)) -s print-$(3) | sed -n 's/^$(3): //p')
+
+# $(1) build folder, $(2) top, $(3) file list, $(4) UNIT, $(5) top parameters
+define reset_timing
+	@mkdir -p $(1)
+	@wc_libs="$(call reset_flow_var,$(1),$(4),WC_LIB_FILES)"; \
+	bc_libs="$(call reset_flow_var,$(1),$(4),BC_LIB_FILES)"; \
+	dff_lib="$(call reset_flow_var,$(1),$(4),WC_NLDM_DFF_LIB_FILE)"; \
+	dont_use="$(call reset_flow_var,$(1),$(4),DONT_USE_CELLS)"; \
+	test -n "$$wc_libs" && test -n "$$bc_libs" && test -n "$$dff_lib" || \
+	  { echo "synth-timing-reset: no Liberty files from the flow"; exit 1; }; \
+	$(SYNTH_ENV) RESET_TOP=$(2) RESET_FILE_LIST=$(3) RESET_PARAMS="$(5)" \
+	  RESET_UNITS="$(RESET_UNITS_$(2))" RESET_LIBS="$$wc_libs" RESET_DFF_LIB="$$dff_lib" \
+	  RESET_DONT_USE="$$dont_use" RESET_NETLIST=$(1)/netlist.v \
+	  $(YOSYS) -q -l $(1)/synth.log -c syn/reset_synth.tcl > /dev/null || \
+	  { tail -20 $(1)/synth.log; exit 1; }; \
+	RESET_TOP=$(2) RESET_UNITS="$(RESET_UNITS_$(2))" RESET_NETLIST=$(1)/netlist.v \
+	  RESET_SDC=syn/constraint.sdc \
+	  RESET_WC_LIBS="$$wc_libs" RESET_BC_LIBS="$$bc_libs" RESET_REPORT=$(1)/RESULTS.txt \
+	  $(STA) -no_init -no_splash -exit syn/sta_reset.tcl > $(1)/timing.log 2>&1 || \
+	  { tail -20 $(1)/timing.log; exit 1; }
+	@cat $(1)/RESULTS.txt
+endef
+
+synth-timing-reset:
+	@rm -rf $(BUILD)/synth_reset
+	$(call reset_timing,$(BUILD)/synth_reset/core,ils_vdsp,rtl/ils_vdsp.f,,$(call params,large))
+	$(call reset_timing,$(BUILD)/synth_reset/mmse,ils_mmse,rtl/ils_mmse.f,mmse,)
