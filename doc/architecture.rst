@@ -110,3 +110,48 @@ program memory is eight 256 x 128 macros. The small build builds its data
 memory from flops. Layout runs unit by unit from one flow configuration and
 one SDC. The units and the size at which each is laid out are listed in the
 layout table of the project overview.
+
+5 Reset distribution
+====================
+
+``ils_rst_sync`` releases ``rst_n`` through two stages and builds the second
+stage once per unit instance. Every copy is cleared by the port reset and
+loads the first stage, so all copies leave reset on the same clock edge.
+Each copy drives the ``rst_n`` port of one instance (``ils_csr``,
+``ils_debug``, ``ils_pmem``, ``ils_fetch``, ``ils_issue``, ``ils_permute``,
+``ils_bank_arb``, ``ils_axi_slave`` and each lane). The units inside a lane
+(``ils_vrf``, ``ils_acc``, ``ils_lsu``, ``ils_dmem``, ``ils_sfu`` and
+``ils_cmac``) share the lane's copy. The top level has no flops of its own.
+
+A unit is laid out with its reset arriving at the port 30 % of the cycle
+after the clock edge, like every other input, and its layout times the reset
+tree from the port to its flops and through its own gate to its ready
+outputs. A copy must therefore deliver its reset to the unit port within the
+same 30 % and no earlier than the 25 ps minimum input delay. The reset paths
+and the runs that time them are listed below.
+
+.. table:: Reset paths
+
+   =================================== ========================= ============================
+   Path                                Checks                    Timed by
+   =================================== ========================= ============================
+   Port reset to the synchronizer      none                      false path
+   First stage to each copy            setup, hold               ``make synth-timing-reset``,
+                                                                 ``make synth-timing``
+   Copy to the unit's ``rst_n`` port   arrival window            ``make synth-timing-reset``
+   Copy through a unit's ready gate    setup                     ``make synth-timing``
+   to the host port
+   Unit port to the unit's flops and   recovery, removal, setup, unit layout (``make pnr``)
+   ready outputs                       hold
+   Lane port to the lane units' ports  recovery, removal         none
+   =================================== ========================= ============================
+
+The port reset is asserted asynchronously, and at its release the copies
+cannot change because their inputs, from the first stage, are still low.
+``make synth-timing-reset`` synthesizes the top level with every unit as a
+black box and times the synchronizer, the copies and the top-level glue at
+the slow (WC) and fast (BC) corners before placement. ``make synth-timing``
+treats the paths from a copy to the asynchronous pins inside its unit as
+false, because the unit's layout times them. The stretch from a lane's port
+to the ports of its units is timed only when the whole core is laid out,
+which no run does yet.

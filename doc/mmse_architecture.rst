@@ -451,3 +451,45 @@ The banks are 368,180 cells in both forms, because they are synthesized at
 full size even with four rows. A weight sum kept in the banks would
 therefore add its 34,816 flops to the four-row figure as well. The three-product form is smaller
 by 77,032 cells (8.3 %) and meets the clock, so it is the form used.
+
+5 Reset distribution
+====================
+
+``ils_rst_sync`` releases ``rst_n`` through two stages and builds the second
+stage once per unit instance and once for the cycle count of the top level.
+Every copy is cleared by the port reset and loads the first stage, so all
+copies leave reset on the same clock edge. Each of the seven units listed in
+section 1 takes its ``rst_n`` from a copy of its own.
+
+Each unit assumes its reset at the port 30 % of the cycle after the clock
+edge, like every other input. The unit's own run (layout, or
+``make synth-timing-mmse-<unit>`` before placement) times the reset tree from
+the port to its flops and through its own gate to its ready outputs. A copy
+must therefore deliver its reset to the unit port within the same 30 % and no
+earlier than the 25 ps minimum input delay. The reset paths and the runs that
+time them are listed below.
+
+.. table:: Reset paths
+
+   =================================== ========================= ================================
+   Path                                Checks                    Timed by
+   =================================== ========================= ================================
+   Port reset to the synchronizer      none                      false path
+   First stage to each copy            setup, hold               ``make synth-timing-reset``,
+                                                                 ``make synth-timing-mmse``
+   Copy to the unit's ``rst_n`` port   arrival window            ``make synth-timing-reset``
+   Copy to the cycle count flops       recovery, removal         ``make synth-timing-reset``,
+                                                                 ``make synth-timing-mmse``
+   Copy through a unit's ready gate    setup                     ``make synth-timing-mmse``
+   to a block port
+   Unit port to the unit's flops and   recovery, removal, setup, unit layout (``make pnr-mmse``)
+   ready outputs                       hold                      and the unit's own synthesis run
+   =================================== ========================= ================================
+
+The port reset is asserted asynchronously, and at its release the copies
+cannot change because their inputs, from the first stage, are still low.
+``make synth-timing-reset`` times the synchronizer, the copies and the
+cycle count at the slow (WC) and fast (BC) corners with every unit as a
+black box. ``make synth-timing-mmse`` treats the paths from a copy to the
+asynchronous pins inside its unit as false, because the unit's own runs time
+them.
