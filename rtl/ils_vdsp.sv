@@ -81,7 +81,7 @@ module ils_vdsp
   // Reset
   // ===========================================================================
 
-  // reset copies, one per unit instance
+  // reset copies, one per unit instance, shared by the units inside a lane
   localparam int unsigned RESET_CSR = 0;
   localparam int unsigned RESET_DEBUG = 1;
   localparam int unsigned RESET_PMEM = 2;
