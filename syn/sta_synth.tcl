@@ -91,33 +91,26 @@ proc unit_of { name } {
 # -----------------------------------------------------------------------------
 
 # Each unit instance takes its reset from its own copy of the synchronizer's
-# last stage. The paths from the copies to the asynchronous pins of the flops
-# inside the units are false here, because each unit's reset tree is built
-# and timed in its own layout run, from a flop at its rst_n port with the
-# reset arriving at 30 % of the cycle. The units of a lane share the lane's
-# copy, and the stretch from the lane's port to theirs is left to the layout
-# of the whole core. Recovery and removal stay on for every other
-# asynchronous pin, and the paths from the first stage to the copies and from
-# the copies through a unit's ready gate to the outputs are timed.
+# last stage. Every path from a copy is false here. Before placement a copy
+# drives every reset pin of its unit over one unbuffered net, so no figure of
+# this run would describe it. make synth-timing-reset times each copy up to
+# its unit's rst_n port at WC and BC, and each unit's layout run times the
+# rest from that port (reset tree, recovery, removal and the ready outputs).
+# The units of a lane share the lane's copy, and the stretch from the lane's
+# port to theirs is not timed. Recovery and removal stay on for every other
+# asynchronous pin, and the paths from the first stage to the copies are
+# timed.
 set reset_copies {}
 foreach cell [all_registers -cells] {
   if { [regexp {(^|[./])u_rst_sync[./]g_copy\[[0-9]+\]} [get_full_name $cell]] } {
     lappend reset_copies $cell
   }
 }
-set unit_async_pins {}
-foreach pin [all_registers -async_pins] {
-  if { [unit_of [get_full_name $pin]] ne "top" } {
-    lappend unit_async_pins $pin
-  }
-}
 if { $top eq "ils_vdsp" || $top eq "ils_mmse" } {
   if { [llength $reset_copies] == 0 } {
     error "sta_synth: no reset copies (u_rst_sync.g_copy) in $top"
   }
-  if { [llength $unit_async_pins] > 0 } {
-    set_false_path -from $reset_copies -to $unit_async_pins
-  }
+  set_false_path -from $reset_copies
 }
 
 # -----------------------------------------------------------------------------
