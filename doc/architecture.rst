@@ -139,19 +139,19 @@ and the runs that time them are listed below.
    First stage to each copy            setup, hold               ``make synth-timing-reset``,
                                                                  ``make synth-timing``
    Copy to the unit's ``rst_n`` port   arrival window            ``make synth-timing-reset``
-   Copy through a unit's ready gate    setup                     ``make synth-timing``
-   to the host port
    Unit port to the unit's flops and   recovery, removal, setup, unit layout (``make pnr``)
-   ready outputs                       hold
+   through its ready gate to the       hold
+   host port
    Lane port to the lane units' ports  recovery, removal         none
    =================================== ========================= ============================
 
 The port reset is asserted asynchronously, and at its release the copies
 cannot change because their inputs, from the first stage, are still low.
 ``make synth-timing-reset`` synthesizes the top level with every unit as a
-black box and times the synchronizer, the copies and the top-level glue at
-the slow (WC) and fast (BC) corners before placement. ``make synth-timing``
-treats the paths from a copy to the asynchronous pins inside its unit as
-false, because the unit's layout times them. The stretch from a lane's port
-to the ports of its units is timed only when the whole core is laid out,
-which no run does yet.
+black box and times the synchronizer, the copies and the top-level glue at the
+slow (WC) and fast (BC) corners before placement. ``make synth-timing`` treats
+every path from a copy as false, because before placement a copy drives every
+reset pin of its unit over one unbuffered net. ``make synth-timing-reset``
+covers the copy up to the unit port, and the unit's layout covers the rest. The
+stretch from a lane's port to the ports of its units is timed only when the
+whole core is laid out, which no run does yet.

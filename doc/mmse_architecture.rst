@@ -478,18 +478,17 @@ time them are listed below.
    First stage to each copy            setup, hold               ``make synth-timing-reset``,
                                                                  ``make synth-timing-mmse``
    Copy to the unit's ``rst_n`` port   arrival window            ``make synth-timing-reset``
-   Copy to the cycle count flops       recovery, removal         ``make synth-timing-reset``,
-                                                                 ``make synth-timing-mmse``
-   Copy through a unit's ready gate    setup                     ``make synth-timing-mmse``
-   to a block port
+   Copy to the cycle count flops       recovery, removal         ``make synth-timing-reset``
    Unit port to the unit's flops and   recovery, removal, setup, unit layout (``make pnr-mmse``)
-   ready outputs                       hold                      and the unit's own synthesis run
+   through its ready gate to the       hold                      and the unit's own synthesis run
+   block port
    =================================== ========================= ================================
 
 The port reset is asserted asynchronously, and at its release the copies
 cannot change because their inputs, from the first stage, are still low.
-``make synth-timing-reset`` times the synchronizer, the copies and the
-cycle count at the slow (WC) and fast (BC) corners with every unit as a
-black box. ``make synth-timing-mmse`` treats the paths from a copy to the
-asynchronous pins inside its unit as false, because the unit's own runs time
-them.
+``make synth-timing-reset`` times the synchronizer, the copies and the cycle
+count at the slow (WC) and fast (BC) corners with every unit as a black box.
+``make synth-timing-mmse`` treats every path from a copy as false, because
+before placement a copy drives every reset pin of its unit over one unbuffered
+net. ``make synth-timing-reset`` covers the copy up to the unit port, and the
+unit's own runs cover the rest.
