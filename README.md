@@ -72,6 +72,7 @@ make mutants        # the whole planted-fault table
 make mutants-units  # the rows of the units with their own testbenches
 make synth-timing   # flow synthesis of the large build, timed before placement
 make synth-timing-mmse  # the same for the MMSE block, apply array at four rows
+make synth-timing-reset # reset synchronizer and its copies of both blocks, WC and BC
 make pnr            # layout unit by unit (UNIT=<unit> for one)
 make pnr-mmse       # layout of the MMSE units listed so far
 make test-gates     # gate-level run of the small build in Icarus
@@ -172,6 +173,31 @@ for one lane, so the core holds 16 of each) and its worst path.
 | Sub-bank arbiter | 4,854 | +1,861.4 ps | 14 | write beat sub-bank to the lane write mask |
 | Register block | 9,889 | +485.7 ps | 43 | issue valid to the semaphore update |
 | Top level | 230 | +2,370.8 ps | 1 | reset synchronizer |
+
+### Reset release
+
+The two-stage reset synchronizer builds its second stage once per unit
+instance, and each copy drives the `rst_n` port of one unit (one per lane,
+shared by the units of the lane), so every unit leaves reset on the same
+clock edge and its ready outputs rise from a flop. Each unit's layout times
+its reset tree, recovery, removal and ready outputs from its `rst_n` port,
+which it assumes at 30 % of the cycle like every other input.
+`make synth-timing-reset` synthesizes both tops with every unit as a black
+box and times the synchronizer, the copies and the top-level flops at the
+slow (WC) and fast (BC) corners before placement. Every copy delivers its
+reset to its unit's port between 25 ps and 30 % of the cycle. The table
+below gives the worst slack of each check. The core's top level has no
+asynchronous pin other than the synchronizer's own. `make synth-timing`
+and `make synth-timing-mmse` make every path from a copy false, because
+before placement a copy drives every reset pin of its unit over one
+unbuffered net, and time recovery and removal everywhere else.
+
+| Block | Corner | Setup | Hold | Recovery | Removal | Make target |
+|-------|--------|-------|------|----------|---------|-------------|
+| Core (24 copies) | WC | +660.9 ps | +55.3 ps | none | none | `synth-timing-reset` |
+| Core | BC | +710.2 ps | +13.5 ps | none | none | `synth-timing-reset` |
+| MMSE block (8 copies, 32 cycle count flops) | WC | +660.9 ps | +55.3 ps | +2,280.6 ps | +157.7 ps | `synth-timing-reset` |
+| MMSE block | BC | +710.2 ps | +13.5 ps | +2,409.5 ps | +70.0 ps | `synth-timing-reset` |
 
 ### Layout
 
@@ -387,9 +413,13 @@ or a feature not yet built.
   the unit on every port (70 % on the fetch request to the program memory).
   Paths between units are timed only by `make synth-timing`, before
   placement.
+- Reset: each reset copy reaches its unit's port over a net that no layout
+  builds, so the 30 % reset budget at the unit ports is checked only before
+  placement and without wires (`make synth-timing-reset`). Inside a lane,
+  the path from the lane's port to the ports of its units is not timed.
 - The top-level testbench drives a falling edge on the port reset, but a
-  reset synchronizer flop that starts at zero in simulation gives the units
-  behind it no falling edge, so they reset only at the first clock edge.
+  reset copy that starts at zero in simulation gives its unit no falling
+  edge, so the unit resets only at the first clock edge.
   The AXI4 slave checkers therefore skip the first clock of their reset
   checks.
 - Formal: the AXI4 slave proofs are safety proofs on the two-lane build.
