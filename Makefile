@@ -24,6 +24,21 @@ params = $(foreach i,1 2 3 4,$(word $(i),$(PARAM_NAMES))=$(word $(i),$(VALUES_$(
 # Verilator jobs of a unit testbench build, 0 for one per core
 UNIT_BUILD_JOBS ?= 0
 
+# C++ compile cache
+# Verilator's C++ goes through ccache when it is installed. The cache is
+# placed in the build folder, so a clean clone starts empty, and it is
+# exported so that planted-fault copies share it. Every model compiles the
+# same run-time library, and a fault leaves most files of its model as they
+# were. Precompiled headers are cached only with the pch_defines and
+# time_macros sloppiness.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE          ?= ccache
+export CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros
+export CCACHE_NOHASHDIR  ?= 1
+export CCACHE_MAXSIZE    ?= 10G
+endif
+
 .PHONY: all ci lint elab test help
 all: ci
 ci: lint elab test
