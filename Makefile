@@ -24,6 +24,11 @@ params = $(foreach i,1 2 3 4,$(word $(i),$(PARAM_NAMES))=$(word $(i),$(VALUES_$(
 # Verilator jobs of a unit testbench build, 0 for one per core
 UNIT_BUILD_JOBS ?= 0
 
+# Command put in front of a top-level model build, for example a flock that
+# lets one such build run at a time. A large model build holds 2 GB in
+# Verilator and about 1.2 GB in each C++ job.
+MODEL_LOCK ?=
+
 # C++ compile cache
 # Verilator's C++ goes through ccache when it is installed. The cache is
 # placed in the build folder, so a clean clone starts empty, and it is

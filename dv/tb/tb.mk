@@ -103,7 +103,7 @@ tb_build = $(firstword $(subst _, ,$(1)))
 $(BUILD)/top_%/Vils_tb_top: $(TB_RTL_F) $(TB_CHECK_F) $(TB_RTL) $$(TB_SOURCES) $(TB_HEADERS) \
                             $(TB_DIR)/tb.mk
 	@mkdir -p $(@D)
-	MAKEFLAGS= $(VERILATOR) $(TB_VFLAGS) -j $(or $(TB_BUILD_JOBS_$*),$(TB_BUILD_JOBS)) \
+	MAKEFLAGS= $(MODEL_LOCK) $(VERILATOR) $(TB_VFLAGS) -j $(or $(TB_BUILD_JOBS_$*),$(TB_BUILD_JOBS)) \
 	  -MAKEFLAGS "$(TB_CXX)" $(TB_DEFINES_$(call tb_build,$*)) \
 	  -f $(TB_RTL_F) -f $(TB_CHECK_F) $(TB_SOURCES) \
 	  $(if $(findstring _coverage,$*),$(call coverage_tb_flags,top_$(call tb_build,$*))) \

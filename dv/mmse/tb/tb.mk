@@ -70,7 +70,7 @@ $(MMSE_TB_BUILD)/Vils_mmse_tb_top: $(MMSE_TB_RTL_F) $(MMSE_TB_CHECK_F) $(MMSE_TB
                                    $(MMSE_TB_SOURCES) $(MMSE_TB_HEADERS) $(MMSE_TB_DIR)/tb.mk \
                                    $(if $(COVERAGE_ON),$(MMSE_TB_COVERAGE))
 	@mkdir -p $(@D)
-	MAKEFLAGS= $(VERILATOR) $(MMSE_TB_VFLAGS) $(MMSE_TB_COVERAGE_FLAGS) \
+	MAKEFLAGS= $(MODEL_LOCK) $(VERILATOR) $(MMSE_TB_VFLAGS) $(MMSE_TB_COVERAGE_FLAGS) \
 	  -f $(MMSE_TB_RTL_F) -f $(MMSE_TB_CHECK_F) $(MMSE_TB_SOURCES) \
 	  $(if $(COVERAGE_ON),$(MMSE_TB_COVERAGE)) \
 	  -Mdir $(@D)/obj -o ../Vils_mmse_tb_top > $(@D)/build.log 2>&1 || \
