@@ -77,23 +77,59 @@ make pnr-mmse       # layout of the MMSE units listed so far
 make test-gates     # gate-level run of the small build in Icarus
 ```
 
-The CI test command is `bash .ci/run`, which installs the Python packages
-and runs five steps one after another: lint with elab, `test COVERAGE=1`,
-coverage, formal and mutants. Each step writes its own log under
-`build/ci`. When every step has ended, the logs are printed in that order,
-each closed by the step's wall-clock and CPU time, and any failed step fails
-the run. The test step ends with a plain `N passed, M failed` line over its
-targets. A planted-fault row runs only the test that its table entry names
-(Ilsan-VDSP Verification, section 5).
+The CI test command is `bash .ci/run`. It installs the Python packages and
+ccache and runs five steps: lint with elab, `test COVERAGE=1`, coverage,
+formal and mutants. Each step writes its own log under `build/ci`. When
+every step has ended, the logs are printed in that order, each closed by
+the step's wall-clock and CPU time, and any failed step fails the run, as
+does a step that did not run. The test step ends with a plain
+`N passed, M failed` line over its targets. A planted-fault row runs only
+the test that its table entry names (Ilsan-VDSP Verification, section 5).
 
-A run of the five steps side by side on an eight-core machine, beside a
-stopped synthesis that held 2.5 GB, came within 1 GB of the 23 GB memory
-limit, and three proofs ran out of time, so the steps run one after
-another. Their times on a clean clone of the
-current tree with an empty HOME, on an otherwise idle eight-core machine,
-are below, beside the run before the MMSE block. The run was stopped
-during the planted-fault step, and every row that had finished by then was
-killed or proved equivalent.
+On a machine of eight cores or more the steps run side by side, each with
+the share of jobs given below, and on fewer cores they run one after
+another in the order above. An earlier run of the steps side by side, each
+at eight jobs, came within 1 GB of the 23 GB memory limit, and three proofs
+ran out of time. The shares are therefore set to add up to about the core
+count, the proofs have two cores of their own once lint and elaboration are
+done, and the three top-level models are built one at a time under a lock.
+The shares are listed in the following table.
+
+| Step | Starts | Jobs |
+|------|------|------|
+| `make mutants` | at once | 2 rows at a time |
+| `make -j2 lint elab` | at once | 2 |
+| `make -j2 formal` | after lint and elab | 2 |
+| `make test COVERAGE=1` | at once | 5 targets at a time, 3 jobs for a model build, 2 jobs for a unit build, 2 tests at a time in a top-level target |
+| `make coverage` | after test | 1 |
+
+The jobs that need most memory and CPU time are listed in the next table,
+measured one at a time with `/usr/bin/time` on a clean clone at four jobs
+each. Other work kept the machine busy during the measurement, so wall-clock
+times were longer than on an idle machine and are not given.
+
+| Target | CPU time | Largest process |
+|------|------|------|
+| Large top-level coverage model, build | 1,307 s | 2.0 GB (Verilator), 1.0 to 1.3 GB for each C++ job |
+| Large top-level tests, run | 730 s | 0.3 GB |
+| Small top-level coverage model, build | 470 s | 1.0 GB |
+| Small top-level tests, run | 368 s | 0.1 GB |
+| `elab-large` | 146 s | 3.5 GB |
+| `elab-mmse` | 147 s | 1.6 GB |
+| `lint-verilator-large` | 115 s | 1.7 GB |
+| `lint-checkers-verilator-large` | 107 s | 1.7 GB |
+
+Verilator's C++ is compiled through ccache, with the cache in
+`build/ccache`. A clean clone starts with an empty cache. Later builds of
+the same run then reuse the compiled run-time library, and a planted-fault
+build reuses every file that its fault leaves unchanged. A unit testbench
+build that took 133 s of CPU time took 15 s when built again in a new
+folder from a filled cache. The cache only saves time, so a run without
+ccache compiles everything.
+
+The step times below were measured when the steps still ran one after
+another, on a clean clone with an empty HOME and an otherwise idle
+eight-core machine. The side-by-side run has not yet been timed as a whole.
 
 | Step (run one after another) | Before the MMSE block | Current tree |
 |------|------|------|
