@@ -25,8 +25,8 @@ params = $(foreach i,1 2 3 4,$(word $(i),$(PARAM_NAMES))=$(word $(i),$(VALUES_$(
 UNIT_BUILD_JOBS ?= 0
 
 # Command put in front of a top-level model build, for example a flock that
-# lets one such build run at a time. A large model build holds 2 GB in
-# Verilator and about 1.2 GB in each C++ job.
+# lets one such build run at a time. The large model holds 2 GB in
+# Verilator while its C++ compiles, and up to 1.3 GB in each C++ job.
 MODEL_LOCK ?=
 
 # C++ compile cache

@@ -106,11 +106,13 @@ The shares are listed in the following table.
 The jobs that need most memory and CPU time are listed in the next table,
 measured one at a time with `/usr/bin/time` on a clean clone at four jobs
 each. Other work kept the machine busy during the measurement, so wall-clock
-times were longer than on an idle machine and are not given.
+times were longer than on an idle machine and are not given. Verilator
+stays in memory while the C++ of its model compiles, and each C++ job of a
+top-level coverage model was seen to hold 1.0 to 1.3 GB.
 
 | Target | CPU time | Largest process |
 |------|------|------|
-| Large top-level coverage model, build | 1,307 s | 2.0 GB (Verilator), 1.0 to 1.3 GB for each C++ job |
+| Large top-level coverage model, build | 1,307 s | 2.0 GB (Verilator) |
 | Large top-level tests, run | 730 s | 0.3 GB |
 | Small top-level coverage model, build | 470 s | 1.0 GB |
 | Small top-level tests, run | 368 s | 0.1 GB |
