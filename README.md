@@ -91,15 +91,17 @@ the share of jobs given below, and on fewer cores they run one after
 another in the order above. An earlier run of the steps side by side, each
 at eight jobs, came within 1 GB of the 23 GB memory limit, and three proofs
 ran out of time. The shares are therefore set to add up to about the core
-count, the proofs have two cores of their own once lint and elaboration are
-done, and the three top-level models are built one at a time under a lock.
+count, the proofs start at once on two cores of their own, and the three
+top-level models are built one at a time under a lock. The proof of the
+AXI4 slave write path (`formal-axi-slave_write`) took 317 s of CPU time and
+643 s of wall-clock time on a busy machine, against its limit of 900 s.
 The shares are listed in the following table.
 
 | Step | Starts | Jobs |
 |------|------|------|
 | `make mutants` | at once | 2 rows at a time |
-| `make -j2 lint elab` | at once | 2 |
-| `make -j2 formal` | after lint and elab | 2 |
+| `make -j2 formal` | at once | 2 |
+| `make -j2 lint elab` | after formal | 2 |
 | `make test COVERAGE=1` | at once | 5 targets at a time, 3 jobs for a model build, 2 jobs for a unit build, 2 tests at a time in a top-level target |
 | `make coverage` | after test | 1 |
 
