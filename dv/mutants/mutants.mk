@@ -4,12 +4,14 @@
 
 MUTANTS_BUILD   := $(BUILD)/mutants
 MUTANTS_JOBS    ?= $(shell nproc 2>/dev/null || echo 2)
+MUTANTS_MEMORY  ?= 0
 MUTANTS_TIMEOUT ?= 2400
 MUTANTS_TARGETS := test-cmac test-sfu test-permute test-axi test-fetch test-issue \
                    test-top-mutant
 
 MUTANTS_RUN := $(or $(PYTHON),python3) dv/mutants/run_mutants.py \
-               --build $(MUTANTS_BUILD) -j $(MUTANTS_JOBS) --timeout $(MUTANTS_TIMEOUT)
+               --build $(MUTANTS_BUILD) -j $(MUTANTS_JOBS) --memory $(MUTANTS_MEMORY) \
+               --timeout $(MUTANTS_TIMEOUT)
 
 .PHONY: mutants $(addprefix mutants-,$(MUTANTS_TARGETS))
 

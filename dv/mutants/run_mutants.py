@@ -76,13 +76,18 @@ INNER_TIMEOUT = re.compile(r"(exit|status) 124\b")
 
 LINT_FAILURE = re.compile(r"^FAIL lint\b")
 
+BASELINE_MAKE = pathlib.Path(__file__).resolve().parent / "baseline_make.py"
+
 # Every build of a run is compiled once, so the generated C++ gets little
 # optimization. Command-line variables reach the make that Verilator starts.
 # MUTANT drops the unit lint that some targets run first, because a lint
-# failure is no kill. Rows run side by side, so a unit build takes two
-# Verilator jobs rather than one per core.
+# failure is no kill. Rows run side by side, so a unit build and the
+# complex MAC build take two jobs rather than one per core.
 MAKE_VARIABLES = ["BUILD=build", "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1", "MUTANT=1",
-                  "UNIT_BUILD_JOBS=2"]
+                  "UNIT_BUILD_JOBS=2", "CMAC_JOBS=2"]
+
+# eqy jobs of one proof
+PROOF_JOBS = 2
 
 # =============================================================================
 # Table
@@ -204,10 +209,12 @@ def apply_fault(copy, row):
 
 
 def run_process(command, log_path, limit, cwd=None, env=None):
-    """Run a command in its own session, return (status, CPU seconds, timed_out).
+    """Run a command in its own session, return (status, CPU seconds, peak RSS
+    in MB, timed_out).
 
     The CPU time is user and system time of the command and every process
-    below it that was waited for, which covers make and its compilers."""
+    below it that was waited for, which covers make and its compilers. The
+    peak RSS is that of the largest single process among them."""
     start = time.monotonic()
     with open(log_path, "w") as log:
         process = subprocess.Popen(command, cwd=cwd, env=env, stdout=log,
@@ -226,20 +233,28 @@ def run_process(command, log_path, limit, cwd=None, env=None):
         # reaped by wait4, so Popen must not wait for it again
         process.returncode = -1
     code = -1 if timed_out else os.waitstatus_to_exitcode(status)
-    return code, usage.ru_utime + usage.ru_stime, timed_out
+    return code, usage.ru_utime + usage.ru_stime, usage.ru_maxrss / 1024, timed_out
 
 
-def run_target(copy, target, limit, log_path):
-    """Run one make target in a copy, return (status, seconds, CPU seconds, timed_out)."""
+def run_target(copy, target, limit, log_path, baseline=None):
+    """Run one make target in a copy, return (status, seconds, CPU seconds, peak RSS
+    in MB, timed_out).
+
+    With the fault-free build folder that the copy's build came from, the make
+    that Verilator starts gives unchanged generated files their old times."""
     name, selection = split_target(target)
     variables = [*MAKE_VARIABLES]
     if selection:
         variables.append(f"MUTANT_TESTS={' '.join(selection)}")
+    environment = {**os.environ, "MAKEFLAGS": ""}
+    if baseline is not None:
+        environment.update({"MAKE": str(BASELINE_MAKE), "MUTANT_COPY_BUILD": str(copy / "build"),
+                            "MUTANT_BASELINE_BUILD": str(baseline)})
     start = time.monotonic()
-    status, cpu, timed_out = run_process(
+    status, cpu, rss, timed_out = run_process(
         ["make", "--no-print-directory", "-C", str(copy), name, *variables], log_path, limit,
-        env={**os.environ, "MAKEFLAGS": ""})
-    return status, time.monotonic() - start, cpu, timed_out
+        env=environment)
+    return status, time.monotonic() - start, cpu, rss, timed_out
 
 
 def build_failed(copy):
@@ -288,10 +303,11 @@ def classify(copy, status, timed_out, log_path):
 
 
 def run_proof(root, build, row, limit):
-    """Run the row's equivalence proof on its copy, return (closed, evidence, CPU seconds)."""
+    """Run the row's equivalence proof on its copy, return (closed, evidence, CPU seconds,
+    peak RSS in MB)."""
     config = root / "dv" / "mutants" / "eqy" / f"{row['id']}.eqy"
     if not config.is_file():
-        return False, f"no proof file {config.name}", 0.0
+        return False, f"no proof file {config.name}", 0.0, 0.0
     work = build / f"{row['id']}_eqy"
     if work.exists():
         shutil.rmtree(work)
@@ -299,15 +315,16 @@ def run_proof(root, build, row, limit):
     (work / "gold").symlink_to(root)
     (work / "gate").symlink_to(build / row["id"])
     log_path = build / f"{row['id']}_eqy.log"
-    _, cpu, timed_out = run_process(["eqy", "-f", str(config), "-d", "proof", "-j", "2"], log_path,
-                                    limit, cwd=work, env={**os.environ, "TMPDIR": "/tmp"})
+    _, cpu, rss, timed_out = run_process(
+        ["eqy", "-f", str(config), "-d", "proof", "-j", str(PROOF_JOBS)], log_path, limit,
+        cwd=work, env={**os.environ, "TMPDIR": "/tmp"})
     if timed_out:
-        return False, "eqy ran out of time", cpu
+        return False, "eqy ran out of time", cpu, rss
     done = [EQY_DONE.search(line) for line in log_path.read_text(errors="replace").splitlines()]
     done = [match.group(1) for match in done if match]
     if not done:
-        return False, f"eqy gave no result, see {log_path.name}", cpu
-    return done[-1] == "PASS", f"eqy {done[-1]}, see {log_path.name}", cpu
+        return False, f"eqy gave no result, see {log_path.name}", cpu, rss
+    return done[-1] == "PASS", f"eqy {done[-1]}, see {log_path.name}", cpu, rss
 
 
 def run_row(root, build, row, limit):
@@ -320,20 +337,51 @@ def run_row(root, build, row, limit):
     built = build / "baseline" / target_folder(row["target"]) / "build"
     if built.is_dir():
         shutil.copytree(built, copy / "build", symlinks=True)
+    else:
+        built = None
     line, how, stale = apply_fault(copy, row)
     if stale:
         shutil.rmtree(copy)
-        return "stale", 0.0, 0.0, stale, line
+        return "stale", 0.0, 0.0, 0.0, stale, line
     row["how"] = how
     start = time.monotonic()
-    status, seconds, cpu, timed_out = run_target(copy, row["target"], limit, log_path)
+    status, seconds, cpu, rss, timed_out = run_target(copy, row["target"], limit, log_path,
+                                                      built)
     result, evidence = classify(copy, status, timed_out, log_path)
     if result == "survived" and row["waiver"].startswith(PROOF_TAG):
-        closed, proof, proof_cpu = run_proof(root, build, row, limit)
+        closed, proof, proof_cpu, proof_rss = run_proof(root, build, row, limit)
         result = "equivalent" if closed else "survived"
         evidence = f"{evidence}; {proof}"
         cpu += proof_cpu
-    return result, time.monotonic() - start, cpu, evidence, line
+        rss = max(rss, proof_rss)
+    return result, time.monotonic() - start, cpu, rss, evidence, line
+
+
+class Budget:
+    """Memory that the runs side by side may take, in MB.
+
+    A run is charged the largest peak RSS seen so far in runs of its make
+    target, or a first guess before one has finished. A run starts when its
+    charge fits or when nothing else runs."""
+
+    FIRST_GUESS = 1500.0
+
+    def __init__(self, limit):
+        self.limit = limit
+        self.used = 0.0
+        self.largest = {}
+
+    def take(self, target, busy):
+        share = self.largest.get(split_target(target)[0], self.FIRST_GUESS)
+        if self.limit and busy and self.used + share > self.limit:
+            return None
+        self.used += share
+        return share
+
+    def give(self, target, share, rss):
+        self.used -= share
+        name = split_target(target)[0]
+        self.largest[name] = max(self.largest.get(name, 0.0), rss)
 
 
 BUILD_LOCKS = collections.defaultdict(threading.Lock)
@@ -355,14 +403,15 @@ def run_baseline(root, build, target, limit):
         make_copy(root, copy)
         if shared.is_dir():
             shutil.copytree(shared, copy / "build", symlinks=True)
-        status, seconds, cpu, timed_out = run_target(copy, target, limit, log_path)
+        status, seconds, cpu, rss, timed_out = run_target(
+            copy, target, limit, log_path, shared if shared.is_dir() else None)
         result, evidence = classify(copy, status, timed_out, log_path)
         if result == "survived" and not shared.is_dir() and (copy / "build").is_dir():
             shutil.copytree(copy / "build", shared, symlinks=True)
     # A selection that names no test of the target passes nothing.
     if result == "survived" and SUMMARY.match(evidence).group(1) == "0":
-        return False, seconds, cpu, f"no test ran ({evidence})"
-    return result == "survived", seconds, cpu, evidence
+        return False, seconds, cpu, rss, f"no test ran ({evidence})"
+    return result == "survived", seconds, cpu, rss, evidence
 
 
 def where(row, line):
@@ -391,6 +440,8 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=float, default=5400.0,
                         help="wall-clock limit of one run in seconds")
+    parser.add_argument("--memory", type=float, default=0.0,
+                        help="memory budget of the runs side by side in MB, 0 for none")
     parser.add_argument("--no-baseline", action="store_true",
                         help="assume every selected target passes without a fault")
     parser.add_argument("--keep", action="store_true", help="keep the copies of killed rows")
@@ -427,72 +478,103 @@ def main():
     make_copy(root, snapshot)
 
     # Rows of a target start once that target has passed without a fault.
-    # The targets with the most rows start first, because their rows take
-    # longest as a whole.
+    # Longer work starts first, so that the campaign does not end on one long
+    # row: the targets of rows with a proof, then the targets with the most
+    # rows. Among rows, those with a proof and those that run a whole target
+    # go first.
     counts = collections.Counter(row["target"] for row in selected)
+    proofs = {row["target"] for row in selected if row["waiver"].startswith(PROOF_TAG)}
     passing = {target: args.no_baseline
-               for target in sorted(counts, key=lambda target: (-counts[target], target))}
+               for target in sorted(counts, key=lambda target: (target not in proofs,
+                                                                -counts[target], target))}
+
+    def order(task):
+        kind, item, _ = task
+        if kind == "baseline":
+            return (1,)
+        return (0 if item["waiver"].startswith(PROOF_TAG) else 2, "@" in item["target"])
+
     results = {}
     total_cpu = 0.0
+    peak_rss = 0.0
+    ready = []
+    running = {}
+    budget = Budget(args.memory)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        pending = {}
 
-        def submit_rows(target):
-            for row in selected:
-                if row["target"] != target:
-                    continue
+        def queue_rows(target):
+            for row in (row for row in selected if row["target"] == target):
                 if not passing[target]:
-                    results[row["id"]] = ("skipped", 0.0, 0.0, f"{target} fails without a fault", 0)
+                    results[row["id"]] = ("skipped", 0.0, 0.0, 0.0,
+                                          f"{target} fails without a fault", 0)
                     continue
-                pending[pool.submit(run_row, snapshot, build, row, args.timeout)] = ("row", row)
+                ready.append(("row", row, target))
+            ready.sort(key=order)
 
         for target in passing:
             if args.no_baseline:
-                submit_rows(target)
+                queue_rows(target)
             else:
-                pending[pool.submit(run_baseline, snapshot, build, target, args.timeout)] = (
-                    "baseline", target)
+                ready.append(("baseline", target, target))
 
-        while pending:
-            done, _ = concurrent.futures.wait(pending,
+        while ready or running:
+            # start what the job count and the memory budget allow, in order
+            while ready and len(running) < jobs:
+                kind, item, target = ready[0]
+                share = budget.take(target, bool(running))
+                if share is None:
+                    break
+                ready.pop(0)
+                if kind == "baseline":
+                    future = pool.submit(run_baseline, snapshot, build, item, args.timeout)
+                else:
+                    future = pool.submit(run_row, snapshot, build, item, args.timeout)
+                running[future] = (kind, item, target, share)
+
+            done, _ = concurrent.futures.wait(running,
                                               return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
-                kind, item = pending.pop(future)
+                kind, item, target, share = running.pop(future)
                 if kind == "baseline":
                     try:
-                        ok, seconds, cpu, evidence = future.result()
+                        ok, seconds, cpu, rss, evidence = future.result()
                     except Exception as error:
-                        ok, seconds, cpu, evidence = False, 0.0, 0.0, f"runner: {error}"
+                        ok, seconds, cpu, rss, evidence = (False, 0.0, 0.0, 0.0,
+                                                           f"runner: {error}")
+                    budget.give(target, share, rss)
                     passing[item] = ok
                     total_cpu += cpu
+                    peak_rss = max(peak_rss, rss)
                     state = "passes" if ok else f"fails ({evidence})"
-                    print(f"baseline {item} {state} in {seconds:.0f} s, CPU {cpu:.0f} s",
-                          flush=True)
-                    submit_rows(item)
+                    print(f"baseline {item} {state} in {seconds:.0f} s, CPU {cpu:.0f} s, "
+                          f"RSS {rss:.0f} MB", flush=True)
+                    queue_rows(item)
                     continue
                 row = item
                 try:
                     results[row["id"]] = future.result()
                 except Exception as error:
-                    results[row["id"]] = ("error", 0.0, 0.0, f"runner: {error}", 0)
-                result, seconds, cpu, evidence, line = results[row["id"]]
+                    results[row["id"]] = ("error", 0.0, 0.0, 0.0, f"runner: {error}", 0)
+                result, seconds, cpu, rss, evidence, line = results[row["id"]]
+                budget.give(target, share, rss)
                 if result in ("killed", "equivalent") and not args.keep:
                     shutil.rmtree(build / row["id"], ignore_errors=True)
                 total_cpu += cpu
+                peak_rss = max(peak_rss, rss)
                 print(f"{row['id']} {result:<8} {row['target']:<24} {row['file']}:"
-                      f"{where(row, line)} {row['operator']} ({seconds:.0f} s, CPU {cpu:.0f} s) "
-                      f"{evidence}", flush=True)
+                      f"{where(row, line)} {row['operator']} ({seconds:.0f} s, CPU {cpu:.0f} s, "
+                      f"RSS {rss:.0f} MB) {evidence}", flush=True)
 
     # report, in table order
     killed = failed = 0
     with open(build / "results.tsv", "w") as handle:
         handle.write("id\tresult\tunit\tkind\ttarget\tfile\tline\tused\toperator\tseconds\t"
-                     "cpu_seconds\tevidence\n")
+                     "cpu_seconds\trss_mb\tevidence\n")
         for row in selected:
-            result, seconds, cpu, evidence, line = results[row["id"]]
+            result, seconds, cpu, rss, evidence, line = results[row["id"]]
             handle.write("\t".join([row["id"], result, row["unit"], row["kind"], row["target"],
                                     row["file"], row["line"], str(line or ""), row["operator"],
-                                    f"{seconds:.0f}", f"{cpu:.0f}", evidence]) + "\n")
+                                    f"{seconds:.0f}", f"{cpu:.0f}", f"{rss:.0f}", evidence]) + "\n")
             if result in ("killed", "equivalent"):
                 killed += 1
             elif (not row["waiver"].strip() or row["waiver"].startswith(PROOF_TAG)
@@ -502,7 +584,7 @@ def main():
                 print(f"{row['id']} waived: {row['waiver']}")
 
     print(f"{len(selected)} rows in {time.monotonic() - started:.0f} s at -j {jobs}, "
-          f"CPU {total_cpu:.0f} s")
+          f"CPU {total_cpu:.0f} s, largest process {peak_rss:.0f} MB")
     print(f"{killed} passed, {failed} failed")
     return 1 if failed else 0
 
