@@ -38,6 +38,15 @@ gate-nomatch *u_cb.we
 gate-nomatch *u_macro.waddr_in
 gate-nomatch *u_cb.waddr
 
+# The ports of the register-file wrappers and of the stand-ins only rename
+# nets of the level above, so they stay unmatched as well. Their logic then
+# goes into the partitions of the stand-in registers and the read data, and
+# the proof runs about a third as many partitions, each through its own sby.
+gold-nomatch /.*u_(cb|lx|mn|r)\.(clk|rst_n|unused_rst_n|we|waddr|wdata|re|raddr|rdata)$/
+gold-nomatch /.*u_macro\.(rclk|wclk|ren_in|raddr_in|wdata_in)$/
+gate-nomatch /.*u_(cb|lx|mn|r)\.(clk|rst_n|unused_rst_n|we|waddr|wdata|re|raddr|rdata)$/
+gate-nomatch /.*u_macro\.(rclk|wclk|ren_in|raddr_in|wdata_in)$/
+
 [collect ils_mmse_inv_file]
 join *
 
