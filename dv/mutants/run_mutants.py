@@ -82,9 +82,11 @@ BASELINE_MAKE = pathlib.Path(__file__).resolve().parent / "baseline_make.py"
 # optimization. Command-line variables reach the make that Verilator starts.
 # MUTANT drops the unit lint that some targets run first, because a lint
 # failure is no kill. Rows run side by side, so a unit build and the
-# complex MAC build take two jobs rather than one per core.
+# complex MAC build take two jobs rather than one per core. Verilator writes
+# one C++ file per part of the model instead of grouping them, so that a
+# row recompiles only the parts that its fault changed.
 MAKE_VARIABLES = ["BUILD=build", "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1", "MUTANT=1",
-                  "UNIT_BUILD_JOBS=2", "CMAC_JOBS=2"]
+                  "UNIT_BUILD_JOBS=2", "CMAC_JOBS=2", "VERILATOR=verilator --output-groups 0"]
 
 # eqy jobs of one proof
 PROOF_JOBS = 2
