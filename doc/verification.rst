@@ -1091,18 +1091,32 @@ The campaign is kept short in these ways:
 * A killed row runs only its selection, which for a unit bench is one
   build of one configuration.
 * Every build of the campaign is compiled with ``-O1`` for the fast paths of
-  the generated model and ``-O0`` for its slow paths, and a unit bench build
-  takes two Verilator jobs, because rows run side by side.
+  the generated model and ``-O0`` for its slow paths. A unit bench build and
+  the complex MAC build take two jobs, because rows run side by side.
 * Each copy starts from the build of its target's fault-free run, with the
-  file times kept, so make rebuilds only the parts that read the changed
-  file.
+  file times kept. Verilator rewrites every file it generates, so it starts
+  make through ``dv/mutants/baseline_make.py``, which first gives each
+  generated file that is the same as in the fault-free build that build's
+  file time. The model is written file by file (``--output-groups 0``), and
+  make then compiles only the files that the fault changed and the files
+  that include them.
 * A top-level row stops at its first failing test.
-* The targets with the most rows start first.
+* Work that takes longest starts first. The fault-free runs of the targets
+  with a proof row start first, then those of the targets with the most
+  rows. A proof row starts ahead of every other row, and a row that runs a
+  whole target ahead of a row with a selection.
 
-Each result line gives the wall-clock time and the CPU time (user and
-system, of make and everything it started) of the row, and the last lines
-give the same for the whole campaign. ``results.tsv`` in the campaign folder
-holds both for every row.
+``MUTANTS_JOBS`` sets how many runs go side by side (one per core when not
+given). ``MUTANTS_MEMORY`` sets a memory budget in MB, 0 for none. Under a
+budget, a run is charged the largest peak RSS seen so far in runs of its
+make target (1,500 MB before the first has finished), and it waits until
+its charge fits, unless nothing else runs. An eqy proof takes two jobs.
+
+Each result line gives the wall-clock time, the CPU time (user and
+system, of make and everything it started) and the peak RSS of the largest
+single process of the row, and the last lines give the same for the whole
+campaign. ``results.tsv`` in the campaign folder holds all three for every
+row.
 
 5.3 Results
 -----------
@@ -1154,8 +1168,39 @@ because the first or second test fails within seconds. The 14 rows took
 ``test-top-mutant`` of 600 s. The two load-store rows rebuilt all five
 host-access benches, because no fault-free build of ``test-axi`` was in the
 folder to start from. The whole table took 2,328 s with ``make mutants`` at
-``-j 8`` on the shared machine, which misses the aim of 15 minutes. No run
-on a quiet machine has been timed.
+``-j 8`` on the shared machine, which misses the aim of 15 minutes.
+
+The whole table was then run twice with ``make mutants MUTANTS_JOBS=4`` on
+a fresh clone, before and after the start from the fault-free objects, the
+file-by-file model and the new order, with no other step of this tree
+beside it but on an eight-core machine shared with other work (load average
+10 to 26). The CPU time is that of the whole step from ``/usr/bin/time``,
+and the largest process is the peak RSS of one process. The runs are
+listed below.
+
+.. table:: Whole-table runs
+
+   ====== =========== ========= ================ =========================
+   Run    Wall clock  CPU       Largest process  Rows
+   ====== =========== ========= ================ =========================
+   Before 3,908 s     16,543 s  788 MB           88 killed or proved, 2 waived
+   After  2,920 s     12,799 s  787 MB           88 killed or proved, 2 waived
+   ====== =========== ========= ================ =========================
+
+The median CPU time of a unit row fell from 116 s to 20 s. A unit
+row whose fault changes a header that most of the model includes still
+recompiles most of it (m62, m73, m86, m90 and m91 on the inversion unit
+took 190 s to 210 s). A top-level row whose fault leaves the model's
+headers unchanged took 60 s to 90 s instead of about 400 s (m33, m34). The fault-free runs take slightly more CPU than
+before, because a model compiled file by file repeats the header work of
+each file. Verilator does not always write the members of the model's root
+header in the same order, so a top-level or MMSE top-level row can find
+that header changed and recompile the whole model. In m42 the header held
+the same members as the fault-free one in another order. In the run after,
+m31, m35 and m38 to m44 took 450 s to 503 s of CPU, and the
+three MMSE top-level rows took 547 s to 587 s, more than the 426 s to 466 s
+before, because the whole model was compiled file by file. A row's largest
+process was at most 787 MB, the compile of the MMSE top-level model.
 
 5.4 Test selections
 -------------------
@@ -1239,6 +1284,14 @@ closed in 120 s (95 s of CPU) through the runner on the same machine. It
 joins the bits of each net into one partition and keeps the fill flag and
 the row write strobe matched, so that the beat register is proved apart
 from the ingress state machine.
+
+Each partition of an eqy proof runs through its own sby, so a proof with
+many small partitions spends most of its time starting them. The proof of
+m85 leaves the port nets of the register-file wrappers and of the macro
+stand-ins unmatched, because they only rename nets of the level above, and
+their logic goes into the partitions that read them. It now runs 223
+partitions instead of 672. On the shared machine its eqy run took 510 s of
+CPU, against 829 s before the change.
 
 5.5 Survivors and waivers
 -------------------------

@@ -83,8 +83,11 @@ coverage, formal and mutants. Each step writes its own log under
 `build/ci`. When every step has ended, the logs are printed in that order,
 each closed by the step's wall-clock and CPU time, and any failed step fails
 the run. The test step ends with a plain `N passed, M failed` line over its
-targets. A planted-fault row runs only the test that its table entry names
-(Ilsan-VDSP Verification, section 5).
+targets. A planted-fault row runs only the test that its table entry names,
+starting from the objects of that test's fault-free build, so it recompiles
+only the generated C++ that its fault changed. `MUTANTS_JOBS` sets how many
+rows run side by side and `MUTANTS_MEMORY` the memory in MB that they may
+take together (Ilsan-VDSP Verification, section 5).
 
 A run of the five steps side by side on an eight-core machine, beside a
 stopped synthesis that held 2.5 GB, came within 1 GB of the 23 GB memory
