@@ -85,7 +85,9 @@ every step has ended, the logs are printed in that order, each closed by
 the step's wall-clock and CPU time, and any failed step fails the run, as
 does a step that did not run. The test step ends with a plain
 `N passed, M failed` line over its targets. A planted-fault row runs only
-the test that its table entry names (Ilsan-VDSP Verification, section 5).
+the test that its table entry names, starting from the objects of that
+test's fault-free build, so it recompiles only the generated C++ that its
+fault changed (Ilsan-VDSP Verification, section 5).
 
 On a machine of eight cores or more the steps run side by side, each with
 the share of jobs given below, and on fewer cores they run one after
