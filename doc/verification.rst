@@ -1226,7 +1226,7 @@ below.
    ===== ==================================== ====== ====== ==========================================
    m01   ``test-issue@lanes2``                204 s  137 s  issue checks (bundle never issued)
    m03   ``test-permute@lanes2``              23 s   18 s   reduction result
-   m04   ``test-issue@lanes2``                198 s  132 s  issue checks (21 of 113 failed)
+   m04   ``test-issue@lanes2``                198 s  132 s  issue checks (21 of 116 failed)
    m05   ``test-axi@lsu_small``               24 s   18 s   load-store bench (load data)
    m07   ``test-issue@lanes2``                186 s  125 s  issue checks (bundle never issued)
    m09   ``test-fetch@w128``                  133 s  98 s   fetch bench (queue entry)
@@ -1238,7 +1238,7 @@ below.
    m16   ``test-issue@lanes2``                179 s  131 s  issue checks (all 113 failed)
    m17   ``test-axi@axi_small``               165 s  126 s  host bench (transfer in reset)
    m18   ``test-issue@lanes2``                187 s  134 s  issue checks (post value)
-   m19   ``test-issue@lanes2``                174 s  128 s  issue checks (1 of 113 failed)
+   m19   ``test-issue@lanes2``                174 s  128 s  issue checks (1 of 116 failed)
    m20   ``test-sfu@sim``                     50 s   36 s   reciprocal results
    m22   ``test-axi@axi_small``               158 s  123 s  arbiter checker assertion
    m23   ``test-sfu@sim``                     41 s   30 s   reciprocal results

@@ -102,7 +102,7 @@ The shares are listed in the following table.
 
 | Step | Starts | Jobs |
 |------|------|------|
-| `make mutants` | at once | 2 rows at a time |
+| `make mutants` | at once, lower priority | 4 rows at a time within 4 GB |
 | `make -j2 formal` | at once | 2 |
 | `make -j2 lint elab` | after formal | 2 |
 | `make test COVERAGE=1` | at once | 5 targets at a time, 3 jobs for a model build, 2 jobs for a unit build, 2 tests at a time in a top-level target |
@@ -136,7 +136,11 @@ ccache compiles everything.
 
 The step times below were measured when the steps still ran one after
 another, on a clean clone with an empty HOME and an otherwise idle
-eight-core machine. The side-by-side run has not yet been timed as a whole.
+eight-core machine. The side-by-side run has not been timed as a whole on
+an idle machine. Its one run on the current tree shared the machine with a
+synthesis, a layout and a gate-level synthesis. Its proofs passed in
+1,048 s, and the run was ended after 65 minutes, when the machine had run
+out of memory with the test, lint and planted-fault steps unfinished.
 
 | Step (run one after another) | Before the MMSE block | Current tree |
 |------|------|------|
@@ -433,7 +437,9 @@ units are not yet laid out.
 ## Release
 
 The core in this tree is release 1.0. Every unit in the layout list above
-is clean, the gate-level run passes and the full CI run passes. The known
+is clean, the gate-level run passes and the full CI run passes, on the RTL
+before the decode's fault-priority change and the reset copies, whose
+layout, synthesis and gate-level runs are still to be repeated. The known
 issues of the core below are open limits, and none is a missing feature, a
 known data corruption or a hang.
 
@@ -451,6 +457,11 @@ or a feature not yet built.
 - Planted faults: the waivers of m02 and m06 rest on argument, because
   their eqy proofs did not close, and they are the two waivers the table
   allows.
+- Layout and synthesis: the `ils_issue` layout row and the synthesis
+  figures of the core are from the RTL before the fault-priority change in
+  the decode and the reset copies. Both runs were started on the current
+  RTL and were ended when the machine ran out of memory, so they are not
+  yet repeated. The gate-level run was not repeated either.
 - Layout and synthesis: each unit run assumes 30 % of the cycle outside
   the unit on every port (70 % on the fetch request to the program memory).
   Paths between units are timed only by `make synth-timing`, before
@@ -499,12 +510,15 @@ or a feature not yet built.
   sets of 1 to 3 REs. They are safety proofs:
   a commit ready held low while a set is active, which only slows the unit,
   passes the bank proof.
-- CI time: the serial run of the current tree took 1,539 s for its first
-  four steps and was still in the planted-fault step after a further
-  1,168 s on an idle eight-core machine (table above), so the whole run
-  takes more than 45 minutes, against the half-hour aim. The
-  side-by-side run that would have met it does not fit the machine's memory
-  and starves the proofs. A two-core machine was not measured.
+- CI time: the half-hour aim is not shown to be met. The serial run took
+  4,072 s on an idle eight-core machine before the side-by-side schedule,
+  the compile cache and the planted-fault runner's start from fault-free
+  objects. The planted-fault step alone takes about 12,800 s of CPU time
+  (`make mutants`), so with the other steps' CPU time the run cannot finish
+  in much under 40 minutes on eight cores. Verilator does not write the
+  members of a model's root header in a stable order, so most top-level
+  planted-fault rows recompile their whole model. The side-by-side run has
+  not been timed on an idle machine. A two-core machine was not measured.
 - MMSE coverage: 10 lines and 7 branches of the block are not hit and not
   excluded (`make coverage`, report in `build/coverage/merged_mmse`): a
   default arm of the inversion's output state, the register-file model's
