@@ -104,15 +104,19 @@ $(addprefix synth-timing-mmse-,$(MMSE_SYNTH_UNITS)): synth-timing-mmse-%:
 # Reset distribution, both blocks
 # =============================================================================
 
-# The synchronizer, its copies and the top-level glue, with every unit left as
-# a black box, timed at the slow and fast corners against the project's SDC.
-# Each unit's rst_n must come from a copy of its own and arrive within the
-# unit's input budget. Negative slack, or a copy, unit port or top-level reset
-# pin without a check, fails the target.
-RESET_UNITS_ils_vdsp := ils_csr ils_debug ils_pmem ils_fetch ils_issue ils_lane ils_permute \
-                        ils_bank_arb ils_axi_slave
-RESET_UNITS_ils_mmse := ils_mmse_chan ils_mmse_hbuf ils_mmse_gram ils_mmse_inv ils_mmse_weight \
-                        ils_mmse_apply ils_mmse_csr
+# The synchronizer, its copies, the top-level glue and the lanes, with every
+# unit left as a black box, timed at the slow and fast corners against the
+# project's SDC. Each unit instance of the top level takes a copy of its own,
+# and the units and flops of one lane share that lane's copy. Every unit
+# rst_n must arrive within the unit's input budget. Negative slack, a copy
+# without a user, a unit or flop on the wrong copy, or a copy, unit port or
+# reset pin without a check fails the target.
+RESET_UNITS_ils_vdsp          := ils_csr ils_debug ils_pmem ils_fetch ils_issue ils_permute \
+                                 ils_bank_arb ils_axi_slave ils_lsu ils_dmem ils_sfu ils_cmac
+RESET_NO_RESET_UNITS_ils_vdsp := ils_vrf ils_acc
+RESET_SHARED_ils_vdsp         := ils_lane
+RESET_UNITS_ils_mmse          := ils_mmse_chan ils_mmse_hbuf ils_mmse_gram ils_mmse_inv \
+                                 ils_mmse_weight ils_mmse_apply ils_mmse_csr
 
 .PHONY: synth-timing-reset
 
@@ -129,12 +133,15 @@ define reset_timing
 	test -n "$$wc_libs" && test -n "$$bc_libs" && test -n "$$dff_lib" || \
 	  { echo "synth-timing-reset: no Liberty files from the flow"; exit 1; }; \
 	$(SYNTH_ENV) RESET_TOP=$(2) RESET_FILE_LIST=$(3) RESET_PARAMS="$(5)" \
-	  RESET_UNITS="$(RESET_UNITS_$(2))" RESET_LIBS="$$wc_libs" RESET_DFF_LIB="$$dff_lib" \
+	  RESET_UNITS="$(RESET_UNITS_$(2))" RESET_NO_RESET_UNITS="$(RESET_NO_RESET_UNITS_$(2))" \
+	  RESET_SHARED="$(RESET_SHARED_$(2))" RESET_SHARED_LIST=$(1)/shared.txt \
+	  RESET_LIBS="$$wc_libs" RESET_DFF_LIB="$$dff_lib" \
 	  RESET_DONT_USE="$$dont_use" RESET_NETLIST=$(1)/netlist.v \
 	  $(YOSYS) -q -l $(1)/synth.log -c syn/reset_synth.tcl > /dev/null || \
 	  { tail -20 $(1)/synth.log; exit 1; }; \
-	RESET_TOP=$(2) RESET_UNITS="$(RESET_UNITS_$(2))" RESET_NETLIST=$(1)/netlist.v \
-	  RESET_SDC=syn/constraint.sdc \
+	RESET_TOP=$(2) RESET_UNITS="$(RESET_UNITS_$(2))" \
+	  RESET_NO_RESET_UNITS="$(RESET_NO_RESET_UNITS_$(2))" RESET_SHARED_LIST=$(1)/shared.txt \
+	  RESET_NETLIST=$(1)/netlist.v RESET_SDC=syn/constraint.sdc \
 	  RESET_WC_LIBS="$$wc_libs" RESET_BC_LIBS="$$bc_libs" RESET_REPORT=$(1)/RESULTS.txt \
 	  $(STA) -no_init -no_splash -exit syn/sta_reset.tcl > $(1)/timing.log 2>&1 || \
 	  { tail -20 $(1)/timing.log; exit 1; }
