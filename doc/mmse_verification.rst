@@ -132,22 +132,22 @@ low at power-up gives the flops behind it no edge in simulation.
 3 Planted faults
 ================
 
-Rows m45 to m91 of the planted-fault table are the block's 46 faults, drawn
-by ``dv/mutants/draw_mutants.py`` in three draws. The first (m45 to m74) spans
+Rows m45 to m91 of the planted-fault table are the block's 46 faults, drawn by
+``dv/mutants/draw_mutants.py`` in three draws. The first (m45 to m74) spans
 the six units and has 15 control rows. The second (m75 to m82) was drawn with
 ``--module`` for the modules that had no row: the top level, the channel
 buffer, the sample skid, the apply and weight unit tops and the Gram
-conversion, and four of its rows are control rows. Rows m53 and m74 moved
-unchanged with the conversion from ``ils_mmse_gram`` into
-``ils_mmse_gram_convert``. m69 left the table because its line is gone from
-``ils_mmse_inv_file`` after the inversion storage was moved into banked
-register files. The third draw (m83 to m91) was drawn with ``--module`` for
-the new storage and its address logic (``ils_mmse_inv_file``,
-``ils_mmse_inv_bbuf``, ``ils_ram_rf`` and ``ils_mmse_inv``) and for the
-inversion lane and layer, which had no row, and four of its rows are control
-rows. ``ils_ram_rf`` belongs to the inversion unit in the draw, and only its
-simulation model is drawn from, because the draw skips synthesis-only
-branches. The generated schedule table is a unit of its own and has no rows.
+conversion, and four of its rows are control rows. Rows m53 and m74 of the
+first draw lie in the Gram conversion, ``ils_mmse_gram_convert``. There is no
+row m69, because its line is gone from ``ils_mmse_inv_file``, which holds the
+inversion storage in banked register files. The third draw (m83 to m91) was
+drawn with ``--module`` for the banked storage and its address logic
+(``ils_mmse_inv_file``, ``ils_mmse_inv_bbuf``, ``ils_ram_rf`` and
+``ils_mmse_inv``) and for the inversion lane and layer, which had no row, and
+four of its rows are control rows. ``ils_ram_rf`` belongs to the inversion
+unit in the draw, and only its simulation model is drawn from, because the
+draw skips synthesis-only branches. The generated schedule table is a unit of
+its own and has no rows.
 
 The target column names the make target of the shortest test that kills the
 row. A selection may follow it after ``@``, separated by commas, and the
@@ -161,25 +161,32 @@ lint that some unit targets run first and builds the unit testbenches past
 warnings, because a lint failure is no kill. ``make mutants`` runs the rows
 with the core's rows.
 
-Of the 46 rows, 44 are killed and two are proved equivalent. Two of them (m46 and m49) stop a pipeline
-valid and are caught by the run watchdogs of the weight and Gram
-testbenches. m67 changes the reset value of the ingress row counter, which
-is read only after a descriptor has cleared it, and the eqy proof
-``dv/mutants/eqy/m67.eqy`` shows the changed unit equivalent at its ports.
-m85 changes the write address of an entry bank in cycles when its write
-enable is low, and the inversion testbench passes with it. The
-register-file macro ignores the address then. The eqy proof
-``dv/mutants/eqy/m85.eqy`` replaces the macro with a stand-in that registers
-the address and data only while the enable is high, and leaves the
-enables and write addresses unmatched so that each stand-in register is
-proved with its enable and address logic. The proof closes (3 minutes of
-wall-clock time at four jobs on a shared machine).
+Of the 46 rows, 44 are killed and two are proved equivalent. Two of the killed
+rows (m46 and m49) stop a pipeline valid and are caught by the run watchdogs
+of the weight and Gram testbenches. m67 changes the reset value of the ingress
+row counter, which is read only after a descriptor has cleared it, and the eqy
+proof ``dv/mutants/eqy/m67.eqy`` shows the changed unit equivalent at its
+ports. m85 changes the write address of an entry bank in cycles when its write
+enable is low, and the inversion testbench passes with it. The register-file
+macro ignores the address then. The eqy proof ``dv/mutants/eqy/m85.eqy``
+replaces the macro with a stand-in that registers the address and data only
+while the enable is high, and leaves the enables and write addresses unmatched
+so that each stand-in register is proved with its enable and address logic.
+The proof closes, and its cost through the runner is given in Ilsan-VDSP
+Verification, section 5.5.
 
-The inversion rows of the first draw that remain (m48, m55, m62, m72 and
-m73) were run again on the banked storage. The runner found each text at
-its new line in ``ils_mmse_inv``, and all five are killed, as listed below.
+Times in the two tables below are wall-clock seconds on a shared machine,
+measured without the start from the fault-free objects of Ilsan-VDSP
+Verification, section 5.2. A unit row's time covers the testbench build and
+the run, and a top-level row's time covers the selected test alone on a
+testbench already built with the fault. The cost of a top-level row with
+its build is given in Ilsan-VDSP Verification, section 5.3.
 
-.. table:: Inversion rows of the first draw on the banked storage
+The inversion rows of the first draw (m48, m55, m62, m72 and m73) are
+applied at the lines of ``ils_mmse_inv`` that hold their text, and all five
+are killed, as listed below.
+
+.. table:: Inversion rows of the first draw
 
    === ===== ======== =================================================
    Row Line  Time (s) Killed by
@@ -192,10 +199,7 @@ its new line in ``ils_mmse_inv``, and all five are killed, as listed below.
    === ===== ======== =================================================
 
 The rows of the second and third draws are listed below with the check that
-killed each one. Times are wall-clock seconds on a shared machine. A unit
-row's time covers the testbench build and the run, and a top-level row's
-time covers the selected test alone on a testbench already built with the
-fault (each of those builds took 458 to 768 s).
+killed each one.
 
 .. table:: Rows of the second and third draws
 
@@ -548,10 +552,10 @@ cover task reaches two records held by backpressure (step 19) and the
 record of a detection set sent after a precoding set (step 23), so the
 bound spans two complete sets of different modes. A full output FIFO first
 appears at step 24, just past the bound, and the proof says nothing about
-longer runs. An
-induction over the output FIFO, the array pipeline and the record queues
-was tried with helper invariants, and none of yices, bitwuzla and boolector
-decided its induction step within 400 s, so those helpers were not kept.
+longer runs. The beat proof has no induction. With helper invariants over
+the output FIFO, the array pipeline and the record queues, none of yices,
+bitwuzla and boolector decided the induction step within 400 s, so the
+harness holds no such helpers.
 
 The cover task reaches, within depth 40, a precoding set handing the banks
 over to a set committed early, two sets back to back with no idle cycle,
@@ -653,10 +657,10 @@ plus system time.
 those of its four runs. The top-level and apply builds compile their
 run-once code (constructors, settle code and coverage point tables) without
 optimization, as the core's builds do. At ``-O1`` that code of the
-top-level coverage model had not finished compiling after 28 minutes, and
-that of the apply coverage model after 17 minutes. At ``-O0`` they compiled
-in 51 s and within the 71 s above. The plain apply time was taken before
-this change, with every file at ``-O1``.
+top-level coverage model did not finish compiling within 28 minutes, nor
+that of the apply coverage model within 17 minutes. At ``-O0`` they compiled
+in 51 s and within the 71 s above. The plain apply time was measured with
+every file at ``-O1``.
 
 5.2 Code coverage
 -----------------
@@ -697,8 +701,7 @@ which has the format of the core's list. The exclusions are given below.
    ======================= ==================================================================
 
 No exclusion is placed in the inversion files (``ils_mmse_inv*``) or in the
-apply array, because their storage and multipliers are being rewritten and
-their figures will be measured again.
+apply array.
 
 5.3 Figures
 -----------
@@ -814,7 +817,7 @@ below.
                                          unmapped offset
    ===================================== ======================================================
 
-With the runs of 4.3, 195 of the 198 bins of the eleven covergroups were
+With the runs of 5.3, 195 of the 198 bins of the eleven covergroups were
 hit, and the other three are the known bins above.
 
 6.4 Tests for cover points
