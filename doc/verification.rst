@@ -1204,28 +1204,32 @@ rows with a unit target are listed below. Their times were measured with
 the runner at ``-j 1`` and ``-j 2``, without the start from the fault-free
 objects of 5.2, on an eight-core machine shared with other work (load
 average 15 to 28), where wall-clock times are longer than on an idle
-machine. The CPU time is that of the row alone.
+machine. The ``test-issue@lanes2`` rows are the exception. They were
+measured with the start from the fault-free objects, by the runner at
+``-j 2`` with ``--target test-issue`` (fault-free run 108 s, 187 s of CPU),
+beside a layout and two syntheses (load average 5 to 7). The CPU time is
+that of the row alone.
 
 .. table:: Selections of the core rows
 
    ===== ==================================== ====== ====== ==========================================
    Row   Target                               Time   CPU    Killed by
    ===== ==================================== ====== ====== ==========================================
-   m01   ``test-issue@lanes2``                204 s  137 s  issue checks (bundle never issued)
+   m01   ``test-issue@lanes2``                36 s   38 s   issue checks (bundle never issued)
    m03   ``test-permute@lanes2``              23 s   18 s   reduction result
-   m04   ``test-issue@lanes2``                198 s  132 s  issue checks (21 of 116 failed)
+   m04   ``test-issue@lanes2``                35 s   38 s   issue checks (21 of 116 failed)
    m05   ``test-axi@lsu_small``               24 s   18 s   load-store bench (load data)
-   m07   ``test-issue@lanes2``                186 s  125 s  issue checks (bundle never issued)
+   m07   ``test-issue@lanes2``                39 s   44 s   issue checks (bundle never issued)
    m09   ``test-fetch@w128``                  133 s  98 s   fetch bench (queue entry)
    m10   ``test-sfu@sim``                     34 s   24 s   bound checker assertion
-   m11   ``test-issue@lanes2``                189 s  128 s  issue checks (bundle never issued)
-   m12   ``test-issue@lanes2``                201 s  142 s  issue checks (bundle never issued)
+   m11   ``test-issue@lanes2``                35 s   36 s   issue checks (bundle never issued)
+   m12   ``test-issue@lanes2``                38 s   38 s   issue checks (bundle never issued)
    m14   ``test-fetch@w128``                  146 s  105 s  fetch bench watchdog (no entry)
-   m15   ``test-issue@lanes2``                196 s  139 s  issue checks (bundle never issued)
-   m16   ``test-issue@lanes2``                179 s  131 s  issue checks (all 113 failed)
+   m15   ``test-issue@lanes2``                46 s   45 s   issue checks (bundle never issued)
+   m16   ``test-issue@lanes2``                43 s   43 s   issue checks (all 116 failed)
    m17   ``test-axi@axi_small``               165 s  126 s  host bench (transfer in reset)
-   m18   ``test-issue@lanes2``                187 s  134 s  issue checks (post value)
-   m19   ``test-issue@lanes2``                174 s  128 s  issue checks (1 of 116 failed)
+   m18   ``test-issue@lanes2``                91 s   152 s  issue bench cycle watchdog (400 cycles)
+   m19   ``test-issue@lanes2``                21 s   21 s   issue checks (1 of 116 failed)
    m20   ``test-sfu@sim``                     50 s   36 s   reciprocal results
    m22   ``test-axi@axi_small``               158 s  123 s  arbiter checker assertion
    m23   ``test-sfu@sim``                     41 s   30 s   reciprocal results
