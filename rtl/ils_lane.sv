@@ -9,9 +9,10 @@ module ils_lane
   parameter  bit          DMEM_MACRO = 1'b1,
   localparam int unsigned ROW_W      = $clog2(DMEM_WORDS / SUB_BANKS)
 ) (
-  input logic                  clk,
-  input logic                  rst_n,
-  input logic [LANE_IDX_W-1:0] lane_index,
+  input logic                       clk,
+  input logic                       rst_n,
+  input lane_rst_t                  unit_rst_n,
+  input logic      [LANE_IDX_W-1:0] lane_index,
 
   // distribution stage
   input dist_t issue_lane_dist_x,
@@ -199,7 +200,7 @@ module ils_lane
 
     ils_cmac u_cmac (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (unit_rst_n.cmac[slot]),
       .lane_cmac_valid_r (cmac_valid_r[slot]),
       .lane_cmac_ctrl_r  (cmac_ctrl_r[slot]),
       .lane_cmac_a_r     (slot_a_r[slot]),
@@ -240,7 +241,7 @@ module ils_lane
 
   ils_sfu u_sfu (
     .clk              (clk),
-    .rst_n            (rst_n),
+    .rst_n            (unit_rst_n.sfu),
     .lane_sfu_valid_r (sfu_valid_r),
     .lane_sfu_ctrl_r  (sfu_ctrl_r),
     .lane_sfu_a_r     (slot_a_r[1]),
@@ -373,7 +374,7 @@ module ils_lane
     .DMEM_WORDS(DMEM_WORDS)
   ) u_lsu (
     .clk               (clk),
-    .rst_n             (rst_n),
+    .rst_n             (unit_rst_n.lsu),
     .lane_index        (lane_index),
     .lane_lsu_clear    (debug_lane_clear),
     .lane_lsu_op_r     (dist_r.ls),
@@ -397,7 +398,7 @@ module ils_lane
     .USE_MACRO (DMEM_MACRO)
   ) u_dmem (
     .clk               (clk),
-    .rst_n             (rst_n),
+    .rst_n             (unit_rst_n.dmem),
     .lsu_dmem_req_m    (lsu_dmem_req_m),
     .lsu_dmem_we_m     (lsu_dmem_we_m),
     .lsu_dmem_row_m    (lsu_dmem_row_m),

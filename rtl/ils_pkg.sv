@@ -468,6 +468,18 @@ package ils_pkg;
   } sem_update_t;
 
   // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  // one synchronized reset copy per unit instance inside a lane
+  typedef struct packed {
+    logic       lsu;
+    logic       dmem;
+    logic       sfu;
+    logic [1:0] cmac;
+  } lane_rst_t;
+
+  // ===========================================================================
   // Floating-point constants
   // ===========================================================================
 

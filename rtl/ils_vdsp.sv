@@ -81,7 +81,7 @@ module ils_vdsp
   // Reset
   // ===========================================================================
 
-  // reset copies, one per unit instance, shared by the units inside a lane
+  // reset copies, one per unit instance and one for each lane's own flops
   localparam int unsigned RESET_CSR = 0;
   localparam int unsigned RESET_DEBUG = 1;
   localparam int unsigned RESET_PMEM = 2;
@@ -91,7 +91,9 @@ module ils_vdsp
   localparam int unsigned RESET_BANK_ARB = 6;
   localparam int unsigned RESET_AXI_SLAVE = 7;
   localparam int unsigned RESET_LANE = 8;
-  localparam int unsigned RESET_COPIES = RESET_LANE + LANES;
+  localparam int unsigned LANE_UNIT_RESETS = $bits(lane_rst_t);
+  localparam int unsigned LANE_RESETS = 1 + LANE_UNIT_RESETS;
+  localparam int unsigned RESET_COPIES = RESET_LANE + LANES * LANE_RESETS;
 
   logic [RESET_COPIES-1:0] sync_unit_rst_n;
 
@@ -373,12 +375,19 @@ module ils_vdsp
   // ===========================================================================
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    localparam int unsigned LANE_RESET = RESET_LANE + lane * LANE_RESETS;
+
+    lane_rst_t lane_unit_rst_n;
+
+    assign lane_unit_rst_n = lane_rst_t'(sync_unit_rst_n[LANE_RESET+1+:LANE_UNIT_RESETS]);
+
     ils_lane #(
       .DMEM_WORDS(DMEM_WORDS),
       .DMEM_MACRO(DMEM_MACRO)
     ) u_lane (
       .clk                (clk),
-      .rst_n              (sync_unit_rst_n[RESET_LANE+lane]),
+      .rst_n              (sync_unit_rst_n[LANE_RESET]),
+      .unit_rst_n         (lane_unit_rst_n),
       .lane_index         (LANE_IDX_W'(lane)),
       .issue_lane_dist_x  (issue_lane_dist_x),
       .debug_lane_clear   (debug_issue_start),

@@ -13,7 +13,7 @@ foreach name {RESET_TOP RESET_FILE_LIST RESET_UNITS RESET_LIBS RESET_DFF_LIB RES
 set top $::env(RESET_TOP)
 
 # Units without a reset port are black boxes too. A shared module (the lane)
-# is elaborated, and its units share its reset copy.
+# is elaborated, and its own flops share one reset copy.
 set black_boxes $::env(RESET_UNITS)
 if { [info exists ::env(RESET_NO_RESET_UNITS)] } {
   lappend black_boxes {*}$::env(RESET_NO_RESET_UNITS)

@@ -130,8 +130,8 @@ if { [llength $copies] == 0 } {
   error "sta_reset: no reset copies (u_rst_sync.g_copy) in the netlist"
 }
 
-# Every unit of the top level takes its reset from a copy of its own, and the
-# units of a lane take the lane's copy.
+# Every unit instance, in a lane or not, takes its reset from a copy of its
+# own.
 set unit_pins {}
 set copy_owner [dict create]
 set owner_copy [dict create]
@@ -150,10 +150,10 @@ foreach module $::env(RESET_UNITS) {
     if { $copy ni $copies } {
       error "sta_reset: rst_n of $unit is not driven by a reset copy"
     }
-    set owner [reset_owner $unit $unit]
-    claim_copy $copy $owner $unit
-    if { $owner ne $unit } {
-      dict with shared_count [dict get $shared_module $owner] {
+    claim_copy $copy $unit $unit
+    set lane [reset_owner $unit ""]
+    if { $lane ne "" } {
+      dict with shared_count [dict get $shared_module $lane] {
         incr units
       }
     }
@@ -175,7 +175,7 @@ foreach module $no_reset_units {
 }
 
 # The flops of the top level take theirs from a copy that no unit uses, and
-# the flops of a lane take the lane's copy. The reader ties unused set and
+# the flops of each lane from one copy of the lane's own. The reader ties unused set and
 # clear pins to its constant nets (one_, zero_).
 set async_pins {}
 set async_pin_objects {}

@@ -106,8 +106,8 @@ $(addprefix synth-timing-mmse-,$(MMSE_SYNTH_UNITS)): synth-timing-mmse-%:
 
 # The synchronizer, its copies, the top-level glue and the lanes, with every
 # unit left as a black box, timed at the slow and fast corners against the
-# project's SDC. Each unit instance of the top level takes a copy of its own,
-# and the units and flops of one lane share that lane's copy. Every unit
+# project's SDC. Each unit instance, in a lane or not, takes a copy of its
+# own, and the flops of one lane share a copy of the lane's own. Every unit
 # rst_n must arrive within the unit's input budget. Negative slack, a copy
 # without a user, a unit or flop on the wrong copy, or a copy, unit port or
 # reset pin without a check fails the target.
