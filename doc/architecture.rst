@@ -117,22 +117,21 @@ layout table of the project overview.
 ``ils_rst_sync`` releases ``rst_n`` through two stages and builds the second
 stage once per unit instance. Every copy is cleared by the port reset and
 loads the first stage, so all copies leave reset on the same clock edge.
-Each copy drives the ``rst_n`` port of one instance (``ils_csr``,
+Each copy drives the ``rst_n`` port of one unit instance (``ils_csr``,
 ``ils_debug``, ``ils_pmem``, ``ils_fetch``, ``ils_issue``, ``ils_permute``,
-``ils_bank_arb``, ``ils_axi_slave`` and each lane). Inside a lane, the units
-that take a reset (``ils_lsu``, ``ils_dmem``, ``ils_sfu`` and both
-``ils_cmac``) and the lane's control flops share the lane's copy. The
-register file and accumulators (``ils_vrf``, ``ils_acc``) have no reset. The
-top level has no flops of its own.
+``ils_bank_arb``, ``ils_axi_slave``, and in each lane ``ils_lsu``,
+``ils_dmem``, ``ils_sfu`` and both ``ils_cmac``). Each lane takes one more
+copy for its own control flops, so the large build has 104 copies. The
+register file and accumulators (``ils_vrf``, ``ils_acc``) have no reset, and
+the top level has no flops of its own.
 
 A unit is laid out with its reset arriving at the port 30 % of the cycle
 after the clock edge, like every other input, and its layout times the reset
 tree from the port to its flops and through its own gate to its ready
 outputs. A copy must therefore deliver its reset to the unit port within the
-same 30 % and no earlier than the 25 ps minimum input delay, and this holds
-for the units inside a lane as well. The control flops of a lane must meet
-recovery and removal from the lane's copy. The reset paths and the runs that
-time them are listed below.
+same 30 % and no earlier than the 25 ps minimum input delay. The control
+flops of a lane must meet recovery and removal from the lane's copy. The
+reset paths and the runs that time them are listed below.
 
 .. table:: Reset paths
 
@@ -142,8 +141,7 @@ time them are listed below.
    Port reset to the synchronizer            none                           false path
    First stage to each copy                  setup, hold                    ``make synth-timing-reset``,
                                                                             ``make synth-timing``
-   Copy to a top-level unit's ``rst_n`` port arrival window                 ``make synth-timing-reset``
-   Lane copy to its units' ``rst_n`` ports   arrival window                 ``make synth-timing-reset``
+   Copy to a unit's ``rst_n`` port           arrival window                 ``make synth-timing-reset``
    Lane copy to the lane's control flops     recovery, removal              ``make synth-timing-reset``
    Unit port to its flops and ready outputs  recovery, removal, setup, hold unit layout (``make pnr``)
    ========================================= ============================== ============================
@@ -153,10 +151,11 @@ cannot change because their inputs, from the first stage, are still low.
 ``make synth-timing-reset`` synthesizes the top level and the lanes with every
 unit as a black box and times the synchronizer, the copies, the top-level glue
 and the lane glue at the slow (WC) and fast (BC) corners before placement.
-The run fails unless each top-level unit takes a copy of its own and every
-unit and control flop of a lane takes that lane's copy. ``make synth-timing``
+The run fails unless every unit instance takes a copy of its own and every
+control flop of a lane takes the one copy of that lane. ``make synth-timing``
 treats every path from a copy as false, because before placement a copy
-drives every reset pin of its unit over one unbuffered net. A lane's copy
-likewise reaches all of the lane's reset pins over one unbuffered net, so the
-lane rows are timed without the buffer tree that layout would build. That
-tree is built only when the whole core is laid out, which no run does yet.
+drives every reset pin of its unit over one unbuffered net. The lane copy
+reaches the lane's 182 control flops over one unbuffered net too, and meets
+recovery and removal without a buffer tree. The wires from the copies to
+the unit ports and flops are built only when the whole core is laid out,
+which no run does yet.

@@ -223,27 +223,28 @@ for one lane, so the core holds 16 of each) and its worst path.
 ### Reset release
 
 The two-stage reset synchronizer builds its second stage once per unit
-instance, and each copy drives the `rst_n` port of one unit (one per lane,
-shared by the units of the lane), so every unit leaves reset on the same
-clock edge and its ready outputs rise from a flop. Each unit's layout times
-its reset tree, recovery, removal and ready outputs from its `rst_n` port,
-which it assumes at 30 % of the cycle like every other input.
-`make synth-timing-reset` synthesizes both tops with every unit as a black
-box and times the synchronizer, the copies and the top-level flops at the
-slow (WC) and fast (BC) corners before placement. Every copy delivers its
-reset to its unit's port between 25 ps and 30 % of the cycle. The table
-below gives the worst slack of each check. The core's top level has no
-asynchronous pin other than the synchronizer's own. `make synth-timing`
-and `make synth-timing-mmse` make every path from a copy false, because
-before placement a copy drives every reset pin of its unit over one
-unbuffered net, and time recovery and removal everywhere else.
+instance, and each copy drives the `rst_n` port of one unit, in the lanes
+too. Each lane takes one more copy for its own control flops. Every unit
+therefore leaves reset on the same clock edge, and its ready outputs rise
+from a flop. Each unit's layout times its reset tree, recovery, removal
+and ready outputs from its `rst_n` port, which it assumes at 30 % of the
+cycle like every other input. `make synth-timing-reset` synthesizes both
+tops with the core's lanes elaborated and every unit as a black box, and
+times the synchronizer, the copies, the top-level flops and the lanes'
+control flops at the slow (WC) and fast (BC) corners before placement.
+Every copy must deliver its reset to its unit's port between 25 ps and
+30 % of the cycle. The table below gives the worst slack of each check and
+the number of endpoints checked. `make synth-timing` and
+`make synth-timing-mmse` make every path from a copy false, because before
+placement a copy drives every reset pin of its unit over one unbuffered
+net, and time recovery and removal everywhere else.
 
 | Block | Corner | Setup | Hold | Recovery | Removal | Make target |
 |-------|--------|-------|------|----------|---------|-------------|
-| Core (24 copies) | WC | +660.9 ps | +55.3 ps | none | none | `synth-timing-reset` |
-| Core | BC | +710.2 ps | +13.5 ps | none | none | `synth-timing-reset` |
-| MMSE block (8 copies, 32 cycle count flops) | WC | +660.9 ps | +55.3 ps | +2,280.6 ps | +157.7 ps | `synth-timing-reset` |
-| MMSE block | BC | +710.2 ps | +13.5 ps | +2,409.5 ps | +70.0 ps | `synth-timing-reset` |
+| Core (104 copies, 88 unit ports, 2,912 lane flop reset pins) | WC | +660.9 ps (192) | +55.3 ps (192) | +1,535.6 ps (2,912) | +620.9 ps (2,912) | `synth-timing-reset` |
+| Core | BC | +710.2 ps (192) | +13.5 ps (192) | +2,116.6 ps (2,912) | +282.7 ps (2,912) | `synth-timing-reset` |
+| MMSE block (8 copies, 7 unit ports, 32 cycle count flops) | WC | +660.9 ps (15) | +55.3 ps (15) | +2,280.6 ps (32) | +157.7 ps (32) | `synth-timing-reset` |
+| MMSE block | BC | +710.2 ps (15) | +13.5 ps (15) | +2,409.5 ps (32) | +70.0 ps (32) | `synth-timing-reset` |
 
 ### Layout
 
@@ -468,8 +469,8 @@ or a feature not yet built.
   placement.
 - Reset: each reset copy reaches its unit's port over a net that no layout
   builds, so the 30 % reset budget at the unit ports is checked only before
-  placement and without wires (`make synth-timing-reset`). Inside a lane,
-  the path from the lane's port to the ports of its units is not timed.
+  placement and without wires (`make synth-timing-reset`). The same holds
+  for the recovery and removal of the lanes' control flops.
 - The top-level testbench drives a falling edge on the port reset, but a
   reset copy that starts at zero in simulation gives its unit no falling
   edge, so the unit resets only at the first clock edge.
