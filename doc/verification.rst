@@ -1181,13 +1181,13 @@ from the one recorded in the table where the RTL has moved since the draw
    ===== ====================
    m31   ``ils_csr`` 333
    m32   ``ils_lsu`` 88
-   m33   ``ils_vdsp`` 431
-   m34   ``ils_lane`` 233
+   m33   ``ils_vdsp`` 440
+   m34   ``ils_lane`` 234
    m35   ``ils_csr`` 593
    m36   ``ils_debug`` 223
    m37   ``ils_lsu`` 176
-   m38   ``ils_vdsp`` 469
-   m39   ``ils_lane`` 136
+   m38   ``ils_vdsp`` 478
+   m39   ``ils_lane`` 137
    m40   ``ils_vrf`` 42
    m41   ``ils_debug`` 168
    m42   ``ils_vrf`` 50
