@@ -211,3 +211,46 @@ them.
      - low
      - The imaginary part of a per-layer word is not defined and is never read (Ilsan-MMSE Architecture, section 3.2).
      - none needed, no result depends on it
+
+3 Reset distribution
+====================
+
+The reset distribution of both blocks (one synchronizer copy per unit
+instance) was reviewed from the requirements, both interface specifications,
+the reset sections of both architecture documents and the port lists. Its
+findings are numbered R1 to R5 and listed below.
+
+.. list-table:: Review findings of the reset distribution
+   :header-rows: 1
+   :widths: 4 32 8 30 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - The core is reset alone while the AXI4 master keeps running. A four-beat write burst has its address and beats 0 and 1 taken, then ``rst_n`` falls. A master that keeps WVALID high with beat 2 has beats 2 and 3 taken after the reset as the first beats of the next burst, with the last-beat flag in the wrong place.
+     - medium
+     - The host resets its AXI4 and AXI4-Lite masters with the core, or stops them with no valid raised and nothing outstanding, before it asserts ``rst_n`` (Ilsan-VDSP Interface Specification, section 2.2).
+     - ``test-top-small`` reset_traffic and reset_burst, whose host drops its traffic and bursts at the reset. No assertion checks the rule.
+   * - R2
+     - The MMSE block is reset while beat 0 of a two-beat info record has been taken. The record's TVALID falls without a transfer, and a sink that keeps beat 0 joins it to the next record.
+     - low
+     - Stream sinks and the AXI4-Lite master are reset with the block or stopped first, and an output TVALID may fall at a reset without a transfer (Ilsan-MMSE Interface Specification, section 2.3).
+     - ``test-mmse-top`` reset_traffic, whose sources are flushed and whose scoreboard is reset with the block
+   * - R3
+     - The port reset clears the first stage and every copy directly. A pulse too short to clear all of them could reset one unit alone, and a copy whose clear is released more than a cycle after the first stage's leaves reset one edge late. The port reset is a false path in every run.
+     - low
+     - ``rst_n`` must stay low for at least two clock cycles with the clock running (both interface specifications, reset sections). The release skew of the port reset net is not bounded by any run (README, known issues).
+     - none, a limit of the timing runs
+   * - R4
+     - ``make synth-timing`` makes every path from a copy false because each unit's layout times its own reset tree, but ``ils_cmac`` is laid out only as its FMA and elements, ``ils_permute`` and ``ils_bank_arb`` only at four lanes, and the MMSE units other than the register block and the channel ingress are not laid out. Recovery and removal of those units' flops are timed by no run.
+     - medium
+     - Open. A timing run of each of these units at full size with its reset at the 30 % port budget, or a whole-core layout, would cover it (README, known issues).
+     - none yet
+   * - R5
+     - In the MMSE block, the channel buffer's reset port reaches ``s_axis_chan_tready`` through the buffer's free-slot output and the channel ingress. The path starts at a copy, so ``make synth-timing-mmse`` makes it false, and ``make synth-timing-reset`` treats both units as black boxes. From the unit figures it arrives at about 370 ps.
+     - low
+     - Open. The path meets the cycle by the unit figures, but no run checks it whole (README, known issues).
+     - none yet

@@ -67,7 +67,14 @@ synchronizer inside the core. While the synchronized reset is asserted every
 ready and valid output of both host ports is low, so no transfer is accepted
 or answered. The first cycle after the synchronized reset ends is a normal
 cycle, and a transfer presented in it is accepted as usual. There is one
-clock domain, so a reset always covers the whole core.
+clock domain, so a reset always covers the whole core. ``rst_n`` must stay
+low for at least two clock cycles with the clock running.
+
+A reset drops the ready and valid outputs of both host ports without
+completing a handshake. The host must therefore reset its AXI4 and AXI4-Lite
+masters with the core, or stop them with no valid raised and nothing
+outstanding, before it asserts ``rst_n``. Write beats that a master keeps
+offering across the reset would be taken as the start of the next burst.
 
 After any reset the run state is IDLE, the scalar, address and lane-offset
 registers, semaphores, sticky flags, counters and interrupt state are zero,

@@ -85,7 +85,12 @@ cycle after the synchronized reset ends is a normal cycle, and a transfer
 presented in it is accepted as usual. The exception is ``s_axis_in_tready``.
 It is driven by a flop that still holds its reset value in that cycle, so the
 first sample beat can be accepted from the second cycle on. There is one
-clock domain, so a reset always covers the whole block.
+clock domain, so a reset always covers the whole block. ``rst_n`` must stay
+low for at least two clock cycles with the clock running.
+
+An output TVALID can fall at a reset without a transfer. The SoC must reset
+the stream sinks and the AXI4-Lite master with the block, or stop them with
+nothing outstanding, and a sink drops a partly received packet or record.
 
 A reset loses every set in flight, including partly received channel and
 sample packets and partly sent output packets and info records. After it the

@@ -471,6 +471,17 @@ or a feature not yet built.
   builds, so the 30 % reset budget at the unit ports is checked only before
   placement and without wires (`make synth-timing-reset`). The same holds
   for the recovery and removal of the lanes' control flops.
+- Reset: `make synth-timing` and `make synth-timing-mmse` make every path
+  from a reset copy false, because each unit's layout times its own reset
+  tree. `ils_cmac` is laid out only as its FMA and its elements,
+  `ils_permute` and `ils_bank_arb` only at four lanes, and of the MMSE
+  units only the register block and the channel ingress are laid out, so
+  the recovery and removal of the other flops of these units are timed by
+  no run. For the same reason the MMSE path from the channel buffer's reset
+  port through its free-slot output to `s_axis_chan_tready` is not timed
+  whole (about 370 ps from the unit figures). The port reset is a false
+  path, so the skew of its release between the first stage and the copies
+  is not bounded by any run (Ilsan-VDSP Design Review, findings R3 to R5).
 - The top-level testbench drives a falling edge on the port reset, but a
   reset copy that starts at zero in simulation gives its unit no falling
   edge, so the unit resets only at the first clock edge.
