@@ -293,7 +293,7 @@ are listed below with their worst slack.
 | `ils_pmem` | 9,999 | +217.3 ps | +56.6 ps | +345.2 ps | +26.5 ps | `pnr UNIT=pmem` |
 | `ils_fetch` | 6,711 | +404.6 ps | +16.0 ps | +594.6 ps | +20.6 ps | `pnr UNIT=fetch` |
 | `ils_csr` | 11,466 | +129.6 ps | +6.9 ps | +864.7 ps | +15.2 ps | `pnr UNIT=csr` |
-| `ils_issue` | 25,649 | +190.4 ps | +30.5 ps | +605.6 ps | +22.1 ps | `pnr UNIT=issue` |
+| `ils_issue` | 25,138 | +150.9 ps | +25.5 ps | +603.2 ps | +24.3 ps | `pnr UNIT=issue` |
 | `ils_axi_slave` | 30,165 | +502.5 ps | +30.8 ps | +768.4 ps | +24.7 ps | `pnr UNIT=axi_slave` |
 | `ils_axi_slave` (four lanes, 128-bit data) | 10,364 | +578.3 ps | +20.8 ps | +806.0 ps | +20.4 ps | `pnr UNIT=axi_slave4` |
 | `ils_vrf` | 26,730 | +168.6 ps | +104.6 ps | +511.1 ps | +51.9 ps | `pnr UNIT=vrf` |
@@ -315,7 +315,7 @@ covers the 50 ps macro hold without hold buffers (`pnr UNIT=pmem`).
 Detailed routing is the memory peak of `make pnr`. The last runs peaked at
 13.2 GB (`pnr UNIT=axi_slave`), 12.5 GB (`pnr UNIT=pmem`), 11.3 GB
 (`pnr UNIT=cmac_elem32`), 9.8 GB (`pnr UNIT=vrf`), 9.1 GB
-(`pnr UNIT=permute4`), 8.6 GB (`pnr UNIT=issue`, `pnr UNIT=sfu`) and about
+(`pnr UNIT=permute4`), 8.7 GB (`pnr UNIT=issue`), 8.6 GB (`pnr UNIT=sfu`) and about
 5 GB for units under 15,000 cells (`pnr UNIT=axi_slave4`,
 `pnr UNIT=cmac_elem16`). On a 23 GB machine two of the larger runs fit
 beside each other only with nothing else running, and the two largest do
