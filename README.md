@@ -196,29 +196,30 @@ figures above assume a host that keeps up.
 lane hierarchy with one lane module shared by the 16 lane instances, and
 times the netlist at the slow corner before placement against the 2.5 ns
 clock. On the current RTL, with the program memory launching its macro
-inputs from falling-edge flops, the whole core has 3,755,883 cells and meets
+inputs from falling-edge flops, the whole core has 3,756,476 cells and meets
 the clock, with a worst setup slack of +269.3 ps and no negative slack. The
 half-cycle path from the fetch request to the falling-edge flops of the
-program memory has +816.7 ps (the fetch row below). The run took 52
-minutes of synthesis and 12 minutes of timing on a machine shared with
-other jobs. The table below gives the cells of each unit (the lane units
+program memory has +816.7 ps (the fetch row below). The run took 41
+minutes of synthesis and 9 minutes of timing on a machine shared with a
+layout, a gate-level run and planted-fault runs, and its largest process
+(the timing) held 12.8 GB. The table below gives the cells of each unit (the lane units
 for one lane, so the core holds 16 of each) and its worst path.
 
 | Unit | Cells | Worst setup slack | Logic levels | Worst path |
 |------|-------|-------------------|--------------|------------|
-| Complex MAC FMAs (24 per lane) | 138,165 | +509.9 ps | 38 | operand control to the FMA partial product |
-| Complex MAC control | 7,504 | +1,798.5 ps | 13 | slot 1 write-back to the MAC operand |
-| Special-function unit | 33,149 | +1,023.8 ps | 34 | slot 1 write-back to the Newton step |
-| Vector register file | 29,943 | +1,955.3 ps | 10 | write-back to the register array |
-| Load-store datapath and data memory | 3,782 | +1,857.0 ps | 14 | write-back to the load-store address stage |
-| Lane glue | 7,250 | +2,078.1 ps | 7 | compute valid to the slot 1 write-back |
-| Decode and issue | 28,825 | +269.3 ps | 49 | head bundle through the zero-count flag into the address registers |
+| Complex MAC FMAs (24 per lane) | 138,286 | +509.9 ps | 38 | operand control to the FMA partial product |
+| Complex MAC control | 7,504 | +1,802.0 ps | 13 | slot 1 write-back to the MAC operand |
+| Special-function unit | 33,078 | +1,035.1 ps | 34 | slot 1 write-back to the Newton step |
+| Vector register file | 29,943 | +1,953.2 ps | 10 | write-back to the register array |
+| Load-store datapath and data memory | 3,755 | +1,856.3 ps | 14 | write-back to the load-store address stage |
+| Lane glue | 7,247 | +2,078.1 ps | 7 | compute valid to the slot 1 write-back |
+| Decode and issue | 28,873 | +269.3 ps | 49 | head bundle through the zero-count flag into the address registers |
 | Fetch and program memory | 15,095 | +816.7 ps | 10 | fetch request to the falling-edge row flops of the program memory |
 | Permute and reduction | 152,248 | +1,383.1 ps | 23 | adder tree alignment to the sum stage |
-| AXI4 slave | 28,054 | +1,277.9 ps | 28 | write beat builder to the burst counter |
+| AXI4 slave | 28,073 | +1,340.4 ps | 27 | write beat builder to the burst counter |
 | Sub-bank arbiter | 4,854 | +1,861.4 ps | 14 | write beat sub-bank to the lane write mask |
-| Register block | 9,889 | +485.7 ps | 43 | issue valid to the semaphore update |
-| Top level | 230 | +2,370.8 ps | 1 | reset synchronizer |
+| Register block | 9,889 | +488.3 ps | 43 | issue valid to the semaphore update |
+| Top level | 436 | +1,947.3 ps | 1 | reset synchronizer to its copies |
 
 ### Reset release
 
