@@ -1456,26 +1456,25 @@ fails when they differ from the committed files.
 -----------
 
 Synthesis runs as one Yosys process, and the whole target should be started
-detached. The figures below are from one run of
-``make test-gates BUILD=<folder>`` on the RTL before the decode's
-fault-priority change and the reset copies, on the eight-core machine while
-two layout runs and other tests shared it.
+detached. The figures below are from one run of ``make test-gates`` on a
+clone of the current tree, on the eight-core machine while a layout, a
+synthesis and planted-fault runs shared it.
 
 .. table:: Gate-level run of the small build
 
    ============================================ ====================
    Quantity                                     Value
    ============================================ ====================
-   Cells, without the program memory macros     1,064,613
-   Flop words (processes) among them            7,677
-   Netlist size                                 145 MB
-   Synthesis wall time                          13 min 36 s
-   Synthesis peak resident memory               4.2 GB
-   Icarus compile wall time                     8 min 54 s
-   Icarus compile peak resident memory          4.5 GB
-   Simulation wall time, 1,787 cycles           1 min 19 s
-   Simulation peak resident memory              1.3 GB
-   Whole target wall time                       about 24 min
+   Cells, without the program memory macros     1,056,441
+   Flop words (processes) among them            8,314
+   Netlist size                                 144 MB
+   Synthesis wall time                          34 min 47 s
+   Synthesis peak resident memory               4.1 GB
+   Icarus compile wall time                     21 min 9 s
+   Icarus compile peak resident memory          4.4 GB
+   Simulation wall time, 1,787 cycles           2 min 44 s
+   Simulation peak resident memory              1.2 GB
+   Whole target wall time                       about 59 min
    ============================================ ====================
 
 Icarus spends most of its compile time in code generation, where every

@@ -439,11 +439,10 @@ units are not yet laid out.
 ## Release
 
 The core in this tree is release 1.0. Every unit in the layout list above
-is clean, the gate-level run passes and the full CI run passes, on the RTL
-before the decode's fault-priority change and the reset copies, whose
-layout, synthesis and gate-level runs are still to be repeated. The known
-issues of the core below are open limits, and none is a missing feature, a
-known data corruption or a hang.
+is clean on its current RTL, and the synthesis, the gate-level run and the
+full CI run pass on the current tree. The known issues of the core below
+are open limits, and none is a missing feature, a known data corruption or
+a hang.
 
 The MMSE detector and precoder is not released. Every unit is in RTL, the
 block runs end to end at the top level in both modes and meets its cycle,
@@ -459,11 +458,6 @@ or a feature not yet built.
 - Planted faults: the waivers of m02 and m06 rest on argument, because
   their eqy proofs did not close, and they are the two waivers the table
   allows.
-- Layout and synthesis: the `ils_issue` layout row and the synthesis
-  figures of the core are from the RTL before the fault-priority change in
-  the decode and the reset copies. Both runs were started on the current
-  RTL and were ended when the machine ran out of memory, so they are not
-  yet repeated. The gate-level run was not repeated either.
 - Layout and synthesis: each unit run assumes 30 % of the cycle outside
   the unit on every port (70 % on the fetch request to the program memory).
   Paths between units are timed only by `make synth-timing`, before
