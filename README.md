@@ -91,14 +91,10 @@ fault changed (Ilsan-VDSP Verification, section 5).
 
 On a machine of eight cores or more the steps run side by side, each with
 the share of jobs given below, and on fewer cores they run one after
-another in the order above. An earlier run of the steps side by side, each
-at eight jobs, came within 1 GB of the 23 GB memory limit, and three proofs
-ran out of time. The shares are therefore set to add up to about the core
-count, the proofs start at once on two cores of their own, and the three
-top-level models are built one at a time under a lock. The proof of the
-AXI4 slave write path (`formal-axi-slave_write`) took 317 s of CPU time and
-643 s of wall-clock time on a busy machine, against its limit of 900 s.
-The shares are listed in the following table.
+another in the order above. The shares add up to about the core count and
+keep the run within the 23 GB of the machine. The proofs start at once on
+two cores of their own, and the three top-level models are built one at a
+time under a lock. The shares are listed in the following table.
 
 | Step | Starts | Jobs |
 |------|------|------|
@@ -134,21 +130,19 @@ build that took 133 s of CPU time took 15 s when built again in a new
 folder from a filled cache. The cache only saves time, so a run without
 ccache compiles everything.
 
-The step times below were measured when the steps still ran one after
-another, on a clean clone with an empty HOME and an otherwise idle
-eight-core machine. The side-by-side run has not been timed as a whole on
-an idle machine. Its one run on the current tree shared the machine with a
-synthesis, a layout and a gate-level synthesis. Its proofs passed in
-1,048 s, and the run was ended after 65 minutes, when the machine had run
-out of memory with the test, lint and planted-fault steps unfinished.
+The step times below were measured by `bash .ci/run` on a clean clone of
+the current tree with an empty HOME, on an otherwise idle eight-core
+machine. The whole run, package installation included, took 2,921 s and
+passed. The test step sets the length of the run, because the large
+top-level coverage model is built and run last.
 
-| Step (run one after another) | Before the MMSE block | Current tree |
+| Step (side by side) | Wall clock | CPU time |
 |------|------|------|
-| `make -j8 lint elab` | 75 s | 133 s |
-| `make test COVERAGE=1` | 396 s | 1,135 s |
-| `make coverage` | 2 s | 9 s |
-| `make -j4 formal` | 108 s | 262 s |
-| `make mutants` | 760 s | not timed to the end, 65 of the 90 rows finished after 1,168 s |
+| `make -j2 formal` | 511 s | 746 s |
+| `make -j2 lint elab` | 521 s | 680 s |
+| `make test COVERAGE=1` | 2,908 s | 7,450 s |
+| `make coverage` | 11 s | 10 s |
+| `make mutants` (90 rows, 4 at a time) | 2,127 s | 9,882 s |
 
 The Ilsan-VDSP Verification document describes the tests, coverage, the
 test plan, the proofs, the planted faults and the gate-level run.
@@ -517,15 +511,14 @@ or a feature not yet built.
   sets of 1 to 3 REs. They are safety proofs:
   a commit ready held low while a set is active, which only slows the unit,
   passes the bank proof.
-- CI time: the half-hour aim is not shown to be met. The serial run took
-  4,072 s on an idle eight-core machine before the side-by-side schedule,
-  the compile cache and the planted-fault runner's start from fault-free
-  objects. The planted-fault step alone takes about 12,800 s of CPU time
-  (`make mutants`), so with the other steps' CPU time the run cannot finish
-  in much under 40 minutes on eight cores. Verilator does not write the
-  members of a model's root header in a stable order, so most top-level
-  planted-fault rows recompile their whole model. The side-by-side run has
-  not been timed on an idle machine. A two-core machine was not measured.
+- CI time: the half-hour aim is missed. The best run of `bash .ci/run`
+  took 2,317 s (the CI run of the previous tree), and the run on the
+  current tree took 2,921 s on an idle eight-core machine (table above).
+  The planted-fault step takes about 9,900 s of CPU time and the test step
+  about 7,500 s, so the run cannot finish in much under 40 minutes on eight
+  cores. Verilator does not write the members of a model's root header in
+  a stable order, so most top-level planted-fault rows recompile their
+  whole model. A two-core machine was not measured.
 - MMSE coverage: 10 lines and 7 branches of the block are not hit and not
   excluded (`make coverage`, report in `build/coverage/merged_mmse`): a
   default arm of the inversion's output state, the register-file model's
