@@ -487,9 +487,9 @@ or a feature not yet built.
   and no formal proofs of the Gram unit, the inversion or the weight
   stage. Synthesis and timing figures come from each unit synthesized
   alone. The whole-block run (`make synth-timing-mmse`), which also times
-  the paths between units, has not finished in a session. Its latest
-  attempt, on the current RTL, was ended by the memory limit after
-  90 minutes in technology mapping, while a CI run shared the machine.
+  the paths between units, has not finished. Its latest attempt was
+  ended by the memory limit after 90 minutes in technology mapping, while
+  a CI run shared the machine.
 - MMSE layout: `ils_mmse_hbuf` stopped in clock tree synthesis with a hold
   slack of -119.0 ps on the write data of its 64 x 256 macros after 2,666
   hold buffers (`pnr UNIT=mmse_hbuf`, first attempt). The macro clock pins
