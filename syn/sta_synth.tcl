@@ -90,16 +90,17 @@ proc unit_of { name } {
 # Reset copies
 # -----------------------------------------------------------------------------
 
-# Each unit instance takes its reset from its own copy of the synchronizer's
-# last stage. Every path from a copy is false here. Before placement a copy
-# drives every reset pin of its unit over one unbuffered net, so no figure of
-# this run would describe it. make synth-timing-reset times each copy up to
-# its unit's rst_n port at WC and BC, and each unit's layout run times the
-# rest from that port (reset tree, recovery, removal and the ready outputs).
-# The units of a lane share the lane's copy, and the stretch from the lane's
-# port to theirs is not timed. Recovery and removal stay on for every other
-# asynchronous pin, and the paths from the first stage to the copies are
-# timed.
+# Each unit instance, inside a lane or not, takes its reset from its own copy
+# of the synchronizer's last stage, and each lane's control flops take one
+# more. Every path from a copy is false here: before placement a copy drives
+# every reset pin of its unit over one unbuffered net, so no figure of this
+# run would describe it. make synth-timing-reset times each copy up to its
+# unit's rst_n port at WC and BC, and times the lanes' control flops for
+# recovery and removal in the same run. A unit's layout run times the rest
+# from its port (reset tree, recovery, removal and the ready outputs); the
+# units without a full-size layout are listed in the README's known issues.
+# Recovery and removal stay on for every other asynchronous pin, and the
+# paths from the first stage to the copies are timed.
 set reset_copies {}
 foreach cell [all_registers -cells] {
   if { [regexp {(^|[./])u_rst_sync[./]g_copy\[[0-9]+\]} [get_full_name $cell]] } {
